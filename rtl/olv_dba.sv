@@ -276,6 +276,7 @@ module olv_dba
       .done_cycle            (done_cycle),
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
+      .resume                (first_slot),
       .irq                   (irq)
   );
 

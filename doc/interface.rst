@@ -1,0 +1,785 @@
+Olivet-DBA interface specification
+==================================
+
+Olivet-DBA computes the upstream bandwidth map of one XGS-PON OLT port once per 125 us frame.
+It serves up to 1,024 T-CONTs on 256 ONUs from one clock at 311.04 MHz, so one cycle is one
+upstream word and a frame is 38,880 cycles. This document specifies everything that can be seen
+at the ports and registers. It is written so that a transaction-level model built from it predicts
+every record of every map. All sizes are in 4-byte upstream words.
+
+Sizes of the configuration
+--------------------------
+
+The block is parameterized by one configuration struct. The figures below are those of the
+shipped builds. Tests may use smaller powers of two for the T-CONT and ONU counts; every rule
+below then holds with N and the ONU count replaced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``num_tcont``
+     - 1,024 (N)
+     - T-CONT slots. The slot of an Alloc-ID is Alloc-ID modulo N.
+   * - ``num_onu``
+     - 256
+     - ONU indices 0 to 255
+   * - ``frame_words``
+     - 38,880 (F)
+     - words per frame
+   * - ``num_profile``
+     - 4
+     - burst profiles
+   * - ``cmd_depth``
+     - 4
+     - command queue entries
+   * - ``quiet_depth``
+     - 4
+     - quiet-window table entries
+   * - ``ploam_depth``
+     - 8
+     - PLOAMu request table entries
+   * - ``max_rounds``
+     - 4
+     - surplus rounds per map
+   * - ``build``
+     - sr or co
+     - co adds the schedule-hint port
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 311.04 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB data
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB completion and error
+   * - ``fs_strobe``
+     - in
+     - 1
+     - frame start, one cycle
+   * - ``fs_frame``
+     - in
+     - 16
+     - number of the frame that starts, valid with ``fs_strobe``
+   * - ``st_valid``
+     - in
+     - 1
+     - allocation-status record valid (no ready)
+   * - ``st_alloc_id``
+     - in
+     - 14
+     - Alloc-ID of the received allocation
+   * - ``st_frame``
+     - in
+     - 16
+     - upstream frame number of the burst
+   * - ``st_dbru``
+     - in
+     - 1
+     - a DBRu report was present
+   * - ``st_bufocc``
+     - in
+     - 24
+     - reported buffer occupancy in words
+   * - ``st_crc_fail``
+     - in
+     - 1
+     - the DBRu failed its CRC
+   * - ``st_words``
+     - in
+     - 16
+     - words received in the allocation
+   * - ``rec_valid``, ``rec_ready``
+     - out, in
+     - 1
+     - record handshake
+   * - ``rec_alloc_id``
+     - out
+     - 14
+     - Alloc-ID
+   * - ``rec_start``
+     - out
+     - 16
+     - StartTime in words from the start of the frame
+   * - ``rec_grant``
+     - out
+     - 16
+     - GrantSize in words, DBRu word included
+   * - ``rec_dbru``
+     - out
+     - 1
+     - DBRu requested
+   * - ``rec_ploam``
+     - out
+     - 1
+     - PLOAMu requested
+   * - ``rec_profile``
+     - out
+     - 2
+     - burst profile index
+   * - ``map_done``
+     - out
+     - 1
+     - the current map is complete, one cycle
+   * - ``map_status``
+     - out
+     - 2
+     - with ``map_done``: 1 normal, 2 fallback
+   * - ``map_count``
+     - out
+     - 11
+     - with ``map_done``: records in the map
+   * - ``map_abort``
+     - out
+     - 1
+     - discard the records of the current map, one cycle
+   * - ``qw_valid``, ``qw_ready``
+     - in, out
+     - 1
+     - quiet-window request handshake
+   * - ``qw_offset``
+     - in
+     - 4
+     - frames ahead of the current frame
+   * - ``qw_words``
+     - in
+     - 16
+     - window length in words
+   * - ``qw_rsp_valid``
+     - out
+     - 1
+     - response, one cycle
+   * - ``qw_rsp_status``
+     - out
+     - 2
+     - 0 accepted, 1 too late, 2 table full, 3 malformed
+   * - ``hint_valid``, ``hint_ready``
+     - in, out
+     - 1
+     - schedule-hint handshake (``hint_ready`` is held low in the sr build)
+   * - ``hint_alloc_id``
+     - in
+     - 14
+     - Alloc-ID
+   * - ``hint_offset``
+     - in
+     - 3
+     - target frame, frames ahead of the current frame
+   * - ``hint_words``
+     - in
+     - 16
+     - expected words
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, active high, level
+
+Every valid/ready port keeps its payload stable while valid is high and ready is low, and a
+transfer takes place in each cycle in which both are high.
+
+Frames and maps
+---------------
+
+The downstream framer pulses ``fs_strobe`` at the start of every frame together with the frame's
+number on ``fs_frame``. The block loads its frame number from ``fs_frame`` at every strobe, so
+its count always agrees with the framer's, also after a reset of the block alone. The cycle of a
+strobe is cycle 0 of the new frame and belongs to it.
+
+During frame n the block builds map n+1 and streams its records to the framer, which sends them
+at strobe n+1. Map n+1 governs upstream frame n+1. Below, n is the current frame and m = n+1 the
+map being built.
+
+An input belongs to the frame in which it is accepted at its port. The pass that runs in frame n
+uses exactly:
+
+* the allocation-status records accepted in frame n-1,
+* the table changes of every command pushed before the last COMMIT pushed before strobe n,
+* the PLOAMu requests accepted before strobe n,
+* the hints targeting map m,
+* the quiet windows accepted before strobe n.
+
+Nothing accepted after strobe n changes the records of map m.
+
+Outcome of a map
+~~~~~~~~~~~~~~~~
+
+A map ends in one of three ways, recorded as the outcome of map m at strobe m:
+
+* normal: ``map_done`` with status 1 before the strobe,
+* fallback: ``map_done`` with status 2 before the strobe,
+* none: no ``map_done`` before the strobe.
+
+The outcome decides which grants count as sent for reconciliation (see `Demand`_).
+
+Sequence of a pass
+------------------
+
+After each strobe the block runs these phases in order over the T-CONT table. A sweep visits
+every slot once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Work
+   * - drain
+     - commands up to the last COMMIT pushed before the strobe are executed, and all hints and
+       allocation-status records accepted before the strobe are stored
+   * - commit
+     - only when a COMMIT was pushed before the strobe: shadow tables become live
+   * - fixed sweep
+     - slots 0 to N-1: demand update, fixed grants and polls
+   * - assured sweep
+     - slots 0 to N-1: hints and assured grants
+   * - surplus
+     - up to four rounds, each a sweep from the resume pointer
+   * - pack
+     - records are streamed to the framer, then ``map_done``
+
+Deadline and fallback
+~~~~~~~~~~~~~~~~~~~~~
+
+The map deadline D is a scheduler parameter (default 34,000, at most 35,000). If ``map_done``
+has not been asserted by cycle D of the frame, ``map_abort`` is asserted in cycle D or D+1, the
+DEADLINE_MISS counter counts, and the block sends the fallback map: the same packing applied to
+the fixed-sweep part of every grant only (see `Fallback map`_). Its ``map_done`` carries status 2
+and the FALLBACK counter counts. If the fixed sweep has not finished by cycle D, no fallback map
+is sent.
+
+A strobe that arrives before ``map_done`` of the current map (normal or fallback) abandons it:
+``map_abort`` is asserted in the cycle after the strobe, the MAP_LOST counter counts, and the
+outcome of that map is none. If the strobe arrives during the commit phase, the commit sweep
+finishes first, so a commit is never applied in part, and the next pass starts after it.
+
+A pass cut short by the deadline leaves the deficits and the resume pointer where the surplus
+rounds had taken them, which depends on cycle timing. They can be read back with READ_TCONT and
+RESUME. A pass cut short before its assured sweep ended (a deadline before the fixed sweep
+finished, or a strobe that abandons the pass) leaves each slot as far as the sweeps got; the next
+three maps are then bound by the invariants only.
+
+Records of one map are never interleaved with those of another. After ``map_abort`` the framer
+discards every record received since the last ``map_done``.
+
+Configuration
+-------------
+
+The driver stages commands in argument registers and pushes them into the command queue. Table
+commands write shadow copies. A COMMIT makes all shadow copies live at the next strobe, in the
+commit phase, before any sweep of that pass.
+
+* The commands executed before a commit phase are exactly those pushed before the last COMMIT
+  that was pushed before the strobe. A command pushed after that COMMIT waits until the commit
+  phase has ended, so a write issued after ``commit()`` never goes live with it. Two COMMITs
+  pushed in one frame both take effect at the next strobe.
+* Commands with no COMMIT ahead of them in the queue execute at once. They change shadow copies
+  only, which become live at a later commit.
+* The T-CONT table, the ONU table, the profile overheads and the scheduler parameters are all
+  committed together.
+
+In the commit phase every slot's live copy takes the value of its shadow copy. Where the valid
+bit, Alloc-ID, ONU or source changes, the slot's dynamic state is reset (see `State reset`_), so
+nothing of a former T-CONT survives in its slot. Changes of rates, maximum, weight or hint enable
+keep the state.
+
+Commands
+~~~~~~~~
+
+A write to CMD_OP pushes the command with the current argument registers. Argument fields not
+named are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Name
+     - Arguments
+     - Effect and result codes
+   * - 1
+     - TCONT_SET
+     - ARG0: Alloc-ID [13:0], ONU [23:16], source [25:24] (0 fixed, 1 report, 2 monitor),
+       hint enable [26]. ARG1: fixed rate [23:0]. ARG2: assured rate [23:0]. ARG3: maximum
+       [15:0], weight [23:16].
+     - BAD_ARG if ONU >= num_onu, source = 3, or maximum < fixed rate rounded up to whole
+       words. SLOT_BUSY if the shadow slot is valid with another Alloc-ID. Otherwise the shadow
+       slot is written valid with these fields.
+   * - 2
+     - TCONT_DEL
+     - ARG0: Alloc-ID [13:0]
+     - NOT_FOUND unless the shadow slot is valid with this Alloc-ID. Otherwise the shadow slot
+       is made invalid.
+   * - 3
+     - ONU_SET
+     - ARG0: ONU [7:0], profile [9:8], active [16]
+     - BAD_ARG if ONU >= num_onu or profile >= num_profile.
+   * - 4
+     - PROFILE_SET
+     - ARG0: profile [1:0]. ARG1: burst overhead in words [15:0].
+     - BAD_ARG if profile >= num_profile.
+   * - 5
+     - PARAM_SET
+     - ARG0: parameter [1:0]: 0 minimum grant, 1 poll interval, 2 map deadline. ARG1: value.
+     - BAD_ARG if the parameter is 3, the minimum grant is outside 1 to 65,535, the poll
+       interval outside 1 to 255 or the deadline outside 1 to 35,000.
+   * - 6
+     - COMMIT
+     - none
+     - marker, result OK when its commit phase ends
+   * - 7
+     - READ_TCONT
+     - ARG0: Alloc-ID [13:0]
+     - loads RD_DATA0 to RD_DATA9 from the slot. NOT_FOUND if neither the shadow nor the live
+       copy is valid with this Alloc-ID (the data is loaded all the same).
+   * - 8
+     - READ_ONU
+     - ARG0: ONU [7:0]
+     - loads RD_DATA0. BAD_ARG if ONU >= num_onu.
+
+Rates are words per frame with 8 fraction bits (a value of 0x000180 is 1.5 words per frame).
+Result codes: 0 OK, 1 SLOT_BUSY, 2 NOT_FOUND, 3 BAD_ARG. A command with a result other than OK
+changes nothing and counts in CMD_REFUSED. The result of the latest executed command and a count
+of executed commands are in CMD_RESULT.
+
+A write to CMD_OP with an op outside 1 to 8, or when the queue holds ``cmd_depth`` entries,
+completes with PSLVERR and pushes nothing. The queue accepts commands during the initialization
+sweep and executes them after it.
+
+Reset values of the live and shadow parameters: minimum grant 16, poll interval 8, deadline
+34,000, every profile overhead 0, every T-CONT and ONU slot invalid and inactive.
+
+Registers
+---------
+
+Every access completes with no wait state once the block is out of reset. A read or write of an
+address not listed completes with PSLVERR and reads as 0. Writes to read-only registers are
+ignored without error, except where a write is said to clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F4C5600, bit 0 set in the co build
+   * - 0x004
+     - STATUS
+     - RO
+     - [0] initialization done, [1] a COMMIT is queued and not yet applied, [4:2] queue entries,
+       [5] read done, [6] read found, [7] APB quiet request busy
+   * - 0x008
+     - IRQ_STATUS
+     - RW1C
+     - one sticky bit per event, in the order of the counters below
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - one enable bit per event; ``irq`` is the OR of the enabled status bits
+   * - 0x010 to 0x01C
+     - CMD_ARG0 to CMD_ARG3
+     - RW
+     - command arguments
+   * - 0x020
+     - CMD_OP
+     - WO
+     - [3:0] op; pushes a command
+   * - 0x024
+     - CMD_RESULT
+     - RO
+     - [1:0] result of the latest executed command, [15:8] executed commands modulo 256
+   * - 0x028
+     - QUIET_REQ
+     - WO
+     - [3:0] offset, [31:16] words; PSLVERR while the previous APB request is busy
+   * - 0x02C
+     - QUIET_RESULT
+     - RO
+     - [1:0] status of the latest APB quiet request, [2] busy
+   * - 0x030
+     - PLOAM_REQ
+     - WO
+     - [7:0] ONU; PSLVERR if ONU >= num_onu, or the table is full and the ONU has no pending
+       request
+   * - 0x034
+     - FRAME
+     - RO
+     - [15:0] current frame number, [17:16] outcome of the latest map (0 none, 1 normal,
+       2 fallback)
+   * - 0x040 to 0x064
+     - RD_DATA0 to RD_DATA9
+     - RO
+     - results of the latest queued read
+   * - 0x068
+     - RESUME
+     - RO
+     - [9:0] surplus resume pointer
+   * - 0x070
+     - MAP_CYCLES
+     - RO, write clears [31:16]
+     - [15:0] cycle of the latest ``map_done``, [31:16] highest such cycle since cleared
+   * - 0x074
+     - QUANTUM
+     - RO
+     - round-1 quantum of the latest pass, 0 if no surplus round ran
+   * - 0x078
+     - LIVE_PARAM
+     - RO
+     - [15:0] live minimum grant, [23:16] live poll interval
+   * - 0x07C
+     - LIVE_DEADLINE
+     - RO
+     - [15:0] live map deadline
+   * - 0x080 to 0x08C
+     - LIVE_OVERHEAD0 to 3
+     - RO
+     - [15:0] live overhead of each profile
+   * - 0x100 to 0x12C
+     - counters
+     - RO, write clears
+     - 16-bit saturating event counters, below
+
+Queued read results. For READ_TCONT: RD_DATA0 holds the shadow Alloc-ID [13:0], ONU [23:16],
+source [25:24], hint enable [26] and valid [27]; RD_DATA1 the shadow fixed rate, RD_DATA2 the
+shadow assured rate, RD_DATA3 the shadow maximum [15:0] and weight [23:16]; RD_DATA4 to RD_DATA7
+the live copy in the same layout; RD_DATA8 the demand [15:0] and the data words granted in the
+most recently built map [31:16]; RD_DATA9 the deficit [23:0]. For READ_ONU: RD_DATA0 holds the
+shadow active bit [0] and profile [2:1], and the live active bit [8] and profile [10:9]. Pushing
+a read clears STATUS.read done; it is set when the read has executed.
+
+Event counters and interrupt bits, in bit order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Offset
+     - Name
+     - Counts
+   * - 0
+     - 0x100
+     - DROP_CRC
+     - records whose DBRu failed its CRC
+   * - 1
+     - 0x104
+     - DROP_UNPROV
+     - records for an Alloc-ID that is not live in its slot
+   * - 2
+     - 0x108
+     - DROP_NOT_REPORT
+     - DBRu reports for a T-CONT that is not report-sourced
+   * - 3
+     - 0x10C
+     - DROP_LATE
+     - records whose upstream frame is outside the grant history
+   * - 4
+     - 0x110
+     - HINT_REJECT
+     - hints with an offset outside 2 to 4
+   * - 5
+     - 0x114
+     - HINT_DROP
+     - hints not used at their target map
+   * - 6
+     - 0x118
+     - QUIET_REJECT
+     - quiet requests not accepted, from either source
+   * - 7
+     - 0x11C
+     - SHORTFALL
+     - fixed or assured grants refused or cut for lack of room
+   * - 8
+     - 0x120
+     - DEADLINE_MISS
+     - maps aborted at the deadline
+   * - 9
+     - 0x124
+     - FALLBACK
+     - fallback maps completed
+   * - 10
+     - 0x128
+     - MAP_LOST
+     - maps abandoned by a strobe
+   * - 11
+     - 0x12C
+     - CMD_REFUSED
+     - executed commands with a result other than OK
+
+Allocation-status intake
+------------------------
+
+The upstream framer sends one record per received allocation, at most one per cycle, and cannot
+be stalled. A record is accepted in every cycle with ``st_valid`` once the block has seen its
+first strobe after initialization; before that, records are ignored. No accepted record is lost.
+
+* A record with ``st_crc_fail`` counts in DROP_CRC and is kept with its DBRu removed, so its word
+  count still serves traffic monitoring.
+* The buffer occupancy is saturated to 65,535.
+* The record is stored for its slot (Alloc-ID modulo N) in the store of its arrival frame's
+  parity. A later record for the same slot in the same arrival frame replaces an earlier one.
+
+The fixed sweep of frame n consumes the records that arrived in frame n-1 (see `Demand`_). The
+Alloc-ID and source checks happen there.
+
+Allocation rules
+----------------
+
+All arithmetic is exact integer arithmetic on the fields given. A T-CONT is eligible in a pass
+when its live copy is valid and the live copy of its ONU is active. Words and demands are 16-bit
+and saturate at 65,535. The room R of map m starts at F minus the quiet prefix of m (see
+`Quiet windows`_) when the fixed sweep begins and falls by every charge below.
+
+Demand
+~~~~~~
+
+Each slot keeps a demand (the data words it may still use in the map being built), a report age,
+a poll age and a history of the data words sent to it in the last three maps: h0 for map m-1,
+h1 for map m-2 and h2 for map m-3. A T-CONT's data words in a map are its GrantSize less its DBRu
+word.
+
+The fixed sweep updates every slot, eligible or not, in this order:
+
+1. The history shifts: h2 takes h1, h1 takes h0, and h0 takes the data words of map m-1 as sent:
+   the whole grant if that map's outcome was normal, the fixed-sweep part if fallback, and 0 if
+   none.
+2. If a record is stored for the slot, it is consumed and removed. If the live copy is not valid
+   or holds another Alloc-ID, it counts in DROP_UNPROV and has no other effect. Otherwise its age
+   d is n minus its upstream frame, taken modulo 256. If d is not 1 or 2, it counts in DROP_LATE
+   and has no other effect. Otherwise it is applied by source:
+
+   * report: a record with a DBRu sets the demand to its buffer occupancy less h0, and less h1
+     too when d = 2, floored at 0, and sets the report age to 0. A record without a DBRu has no
+     effect.
+   * monitor: a DBRu counts in DROP_NOT_REPORT. The word count is compared with g, the data
+     words sent in the record's own frame (h1 when d = 1, h2 when d = 2). If g > 0, the demand
+     becomes g + max(g / 2 rounded down, minimum grant) when the count is at least g, and the
+     count otherwise, and the report age becomes 0. If g = 0 the count is ignored.
+   * fixed: a DBRu counts in DROP_NOT_REPORT. The count is ignored.
+
+3. If no record was applied: a report-sourced slot's demand falls by h0, floored at 0; a monitor
+   slot keeps its demand; and the report age grows by one, saturating at 7. If the report age
+   then exceeds 4, the demand becomes 0.
+4. A fixed-sourced slot, and any slot whose live copy is not valid, has demand 0.
+5. The poll age grows by one, saturating at 255.
+
+For the invariants, a T-CONT's demand in map m is the larger of its fixed words in m and its
+demand as updated here (and raised by a hint, below). A probe counts as a demand of its own size.
+
+Credits
+~~~~~~~
+
+Fixed and assured rates accrue per frame with 8 fraction bits. In each pass an eligible slot's
+credit is its kept fraction plus its rate, its whole-word part is what the sweep may grant, and
+only the fraction is kept for the next frame, whether or not the whole words were granted. A rate
+below one word per frame therefore yields a word every few frames, and no credit is banked across
+frames beyond the fraction, so banked credit never takes room from another T-CONT's current
+guarantee. A slot that is not eligible keeps no fraction and no deficit.
+
+Charging
+~~~~~~~~
+
+Every allocation is charged to R when it is made. The first allocation to a T-CONT in a map costs
+its data words, plus one DBRu word if it is report-sourced, plus, if it is the first allocation
+to its ONU in the map (it opens the ONU's burst), the overhead of the ONU's live profile and 12
+more words if the ONU has a PLOAMu request pending (see `PLOAMu requests`_). Later grants to the
+same T-CONT in the map cost their data words only. Every allocation to a report-sourced T-CONT
+carries a DBRu. Below, the extras of an allocation are its cost less its data words.
+
+An allocation resets the T-CONT's poll age to 0.
+
+Fixed sweep
+~~~~~~~~~~~
+
+For each eligible slot, after the demand update: the whole-word part of the fixed credit is the
+fixed grant. A report-sourced slot with no fixed grant is polled when its poll age is at least the
+poll interval, or when its demand is above 0 and its report age is at least 2. A fixed grant or a
+poll is made when its cost fits in R; a poll is an allocation with no data words. A fixed grant
+that does not fit is refused whole and counts as a shortfall. A poll that does not fit is
+skipped.
+
+Assured sweep
+~~~~~~~~~~~~~
+
+For each slot:
+
+1. In the co build, a hint stored for the slot with target map m is consumed and removed. It is
+   used if the slot is eligible, hint-enabled and holds the hint's Alloc-ID; then the demand
+   becomes the larger of the demand and the hinted words. Otherwise it counts in HINT_DROP.
+2. For an eligible slot the assured want is the least of the whole-word part of the assured
+   credit, the demand less the data words granted so far, and the maximum less the data words
+   granted so far, each floored at 0.
+3. If the want is above 0: when R is below the extras, nothing is granted; otherwise the grant is
+   the lesser of the want and R less the extras. A grant of 0 makes no allocation. A grant below
+   the want counts as a shortfall.
+4. The slot joins the weight sum W of round 1 when it is eligible, its weight is above 0, its
+   demand exceeds its data words granted so far, and its maximum exceeds them too.
+
+Hinted words beyond the assured credit compete in the surplus rounds like any other demand.
+
+Surplus rounds
+~~~~~~~~~~~~~~
+
+If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
+Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 ended with W above 0 and R above
+0. For each round, with R and W at its start and the minimum grant G:
+
+* the quantum Q is G when W = 0, and otherwise the larger of ceil(R / W) and G,
+* the round visits the slots starting at the resume pointer P and wrapping, N slots, and ends
+  early the moment R reaches 0.
+
+For each visited eligible slot, with its data words so far x, demand D and maximum M:
+
+* Probe (round 1 only): a monitor-sourced slot with demand 0, no allocation yet in this map and a
+  poll age at least the poll interval is offered a probe of min(G, M) data words, made when its
+  cost fits in R. A probe does not change the deficit or the resume pointer.
+* Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
+  w times Q (saturating at 2^24 - 1), the want is min(A, D - x, M - x), and the grant g is 0 when
+  R is below the extras and otherwise min(want, R - extras). If g is below G and below both
+  D - x and M - x, it becomes 0. A grant above 0 is an allocation, and P becomes the slot after
+  this one. The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise. The slot
+  joins W of the next round when D - x - g and M - x - g are both above 0.
+* Otherwise the deficit becomes 0.
+
+A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset and
+carries over between rounds and frames. The round-1 quantum is shown in QUANTUM.
+
+The minimum grant applies to surplus grants and probes only. Fixed and assured grants are sized
+by credit, demand, maximum and room alone.
+
+Burst lists and fallback parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ONU's allocations in a map are kept in the reverse order of their first allocation: the
+T-CONT allocated last comes first in its burst. A slot's fixed-sweep part is what the fixed
+sweep gave it (fixed words or a poll); the fixed-sweep parts of an ONU form the tail of its list.
+
+PLOAMu requests
+~~~~~~~~~~~~~~~
+
+A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
+request for an ONU that already has one is merged with it. A request is pending for a pass when
+it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
+the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
+removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
+the fixed sweep; otherwise it stays pending for the next pass. A request whose ONU opens no burst
+stays pending.
+
+Packing
+-------
+
+The packer walks the ONUs in index order and places one burst for each ONU that has at least one
+allocation in the map. The cursor starts at the quiet prefix of map m. For an ONU's burst, the
+first allocation starts at the cursor plus the overhead of the ONU's live profile, plus 12 if the
+burst carries PLOAMu. Each record's StartTime is where the previous record of the burst ends
+(StartTime plus GrantSize), and the cursor moves to the end of the burst's last record.
+
+Each record carries the T-CONT's Alloc-ID, its StartTime, GrantSize (data words plus one DBRu word
+for a report-sourced T-CONT), DBRu set for a report-sourced T-CONT, PLOAMu on the burst's first
+record when the burst carries it, and the ONU's live profile. Records leave in burst order and in
+list order within a burst. ``map_done`` follows the last record with the record count. A map with
+no allocation has ``map_done`` with count 0.
+
+Fallback map
+~~~~~~~~~~~~
+
+The fallback map is packed in the same way from the fixed-sweep parts only: an ONU is placed when
+its burst opened in the fixed sweep, its records are its T-CONTs' fixed-sweep parts in list
+order, GrantSize is the fixed words plus the DBRu word, and PLOAMu is set when it was charged in
+the fixed sweep. StartTimes are recomputed, so the fallback map is packed as tightly as the normal
+one. The fixed sweep's charges cover exactly this map, so it always fits.
+
+Quiet windows
+-------------
+
+A quiet-window request names an offset k and a length L. Accepted in frame n, it covers the first
+min(L, F) words of frame n+k, then the first min(L - F, F) words of frame n+k+1, and so on until L
+words are covered. The quiet prefix of a map is the largest part that any accepted window covers
+in that map's frame, or 0. Windows do not add up.
+
+A request is answered, in this order of checks: too late when k is below 2, malformed when L is
+0, table full when ``quiet_depth`` windows are held, and accepted otherwise. A window is held from
+its acceptance until the strobe of the last frame it covers. Requests come from the activation
+manager port and from QUIET_REQ. When both arrive in one cycle the port's request is taken first.
+The port answers one cycle after the handshake; an APB request is answered in QUIET_RESULT
+within a few cycles. Every request not accepted counts in QUIET_REJECT.
+
+When a quiet prefix leaves less room than a burst's overhead and first allocation, no burst is
+placed in that frame and any fixed grant counts as a shortfall.
+
+Schedule hints
+--------------
+
+In the co build a hint names an Alloc-ID, an offset k and a word count. Accepted in frame n with
+k from 2 to 4, it is stored for map n+k in one of four stores per slot, chosen by n+k modulo 4,
+replacing any hint there. Any other offset counts in HINT_REJECT and stores nothing. The assured
+sweep of map n+k consumes it (see `Assured sweep`_). ``hint_ready`` is high whenever the block is
+initialized, except for at most a few cycles under hint traffic at one per cycle. A hint's effect
+on the demand lasts until the next report reconciles it, so a hint that overshoots the later
+report leaves a demand of 0, never a negative one.
+
+State reset
+-----------
+
+After a reset and wherever a commit changes a slot's identity, the slot's state is: demand 0,
+report age 0, poll age equal to the slot's three low bits (so that T-CONTs provisioned together
+are first polled in different frames), fractions, deficit and history 0, no grant, no stored
+record and no stored hint.
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole block, which has one clock domain; it is synchronized inside, so the
+block leaves reset two cycles after ``rst_n`` rises. Reset returns every register to its default,
+abandons any map in progress without ``map_abort``, clears the quiet-window and PLOAMu tables and
+starts the initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to
+its reset state. While reset is asserted ``pready`` is low. During the initialization sweep APB
+accesses complete normally and commands queue, ``qw_ready`` and ``hint_ready`` are low, records
+are ignored and strobes produce no map. STATUS bit 0 is set when the sweep ends. The first strobe
+after that loads the frame number and starts a pass, whose previous map outcome is none.
+
+Invariants
+----------
+
+Every map satisfies:
+
+1. The quiet prefix plus, over all bursts, overhead, PLOAMu words and GrantSizes is at most F.
+2. No two records overlap, and no record starts before the quiet prefix plus its burst's
+   overhead.
+3. Each ONU's records are contiguous, in one burst.
+4. No T-CONT's data words exceed the lesser of its demand and its maximum.
+5. When any T-CONT's fixed or assured grant is refused or cut, no T-CONT receives surplus.
+
+Every data grant from a surplus round is 0 or at least the minimum grant, unless it equals the
+T-CONT's remaining demand or reaches its maximum.
