@@ -1,0 +1,178 @@
+Olivet-DBA microarchitecture
+============================
+
+Olivet-DBA keeps everything that scales with T-CONTs or ONUs in two single-port SRAMs and walks
+them with a fixed sequence of sweeps after every frame start. Each sweep visits all slots at two
+SRAM cycles per slot, one read and one write, with several slots in flight. The grants are
+charged against the frame's room as they are made, linked into one list per ONU, and the packer
+turns the lists into allocation records. This note explains how the units fit together. What is
+seen at the ports is specified in the interface specification, which this note does not repeat.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``olv_seq``
+     - frame number, phase sequence, deadline and early-strobe handling
+   * - ``olv_cfg``
+     - APB registers, counters and interrupt, command queue with COMMIT markers, commit and
+       initialization sweeps (``olv_cfg_cmd``), PLOAMu request table (``olv_cfg_ploam``)
+   * - ``olv_mem``
+     - the two SRAMs, built from ``olv_ram_sp`` wrappers one lane each, and their arbiters
+   * - ``olv_rpt``
+     - allocation-status intake (blind writes), and ``olv_rpt_demand``, the demand update used
+       by the fixed sweep
+   * - ``olv_sweep``
+     - the sweep engine: slot sequencing, T-CONT and ONU fetch, room and charging, burst
+       opening, list linking and write-back, with the fixed and assured steps ``olv_gp_fixed``
+       and ``olv_gp_assured``
+   * - ``olv_sp``
+     - surplus round control, the quantum divider ``olv_sp_div``, and the per-slot DRR steps
+       ``olv_sp_stage`` and ``olv_sp_grant`` that the sweep engine calls
+   * - ``olv_pk``
+     - ONU walk and list walk that produce the records, and the quiet-window table
+       ``olv_pk_quiet``
+   * - ``olv_emit``
+     - record stream, ``map_done`` and ``map_abort``, deadline watch
+   * - ``olv_hint``
+     - schedule-hint port, co build only
+
+All units take the one configuration struct ``olv_config_t`` from ``olv_pkg``. Field widths are
+fixed at the largest sizes, and the struct's sizes set the depths and loop bounds, so unit tests
+and proofs run the same RTL with 16 slots and 4 ONUs.
+
+Frame sequence
+--------------
+
+``olv_seq`` loads the frame number from the framer at every strobe and steps through the phases
+drain, commit (when a COMMIT is armed), fixed, assured, surplus and pack. Each unit sees the
+phase and a one-cycle start pulse, and answers with a done pulse. The phase engine owns one
+SRAM requester at a time: the configuration unit in the initialization and commit phases, the
+sweep engine in the sweeps, the packer in the pack and fallback phases.
+
+A rough budget for the worst frame at full size, in cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+   * - drain
+     - under 100
+   * - commit
+     - 2,048
+   * - fixed and assured sweeps
+     - 4,096
+   * - four surplus rounds and their divisions
+     - 8,300
+   * - pack, two cycles per record plus ONU fetches
+     - 2,400
+   * - intake stealing cycles, one per allocation
+     - 1,024
+   * - total
+     - about 18,000
+
+The measured figure is in the README.
+
+Memories
+--------
+
+The T-CONT SRAM has one entry per slot, split into lanes that share the address and the single
+access per cycle but have their own write enables. Because the ASAP7 macros have no bit mask,
+each lane is its own column of macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Written by
+   * - shadow configuration
+     - command engine
+   * - live configuration
+     - commit sweep
+   * - state (demand, ages, fractions, deficit, grant history, this map's grant, list pointer)
+     - commit sweep, fixed, assured and surplus sweeps
+   * - status record, one per arrival-frame parity
+     - intake (blind write), fixed sweep (clears the record it consumed)
+   * - hint, one per target map modulo 4 (co build)
+     - hint port (blind write), assured sweep (clears the hint it consumed)
+
+Each lane has exactly one writer in any phase. The intake writes the status lane of the current
+frame's parity while the fixed sweep clears the other one. The hint port writes the lanes of maps
+two to four frames ahead while the assured sweep clears the lane of the next map. Commands write
+only shadow lanes, and the commit sweep runs only while the command queue is blocked behind its
+COMMIT. So no requester ever reads a value that another requester is about to overwrite, and the
+arbiter needs no slot interlock. The arbiter's assertions check this.
+
+The ONU SRAM holds the shadow and live ONU configuration and the per-map list heads. Whether an
+ONU's burst is open in the map being built is a flip-flop vector, cleared at the start of every
+fixed sweep, and a second vector remembers which bursts opened in the fixed sweep. A list head is
+only read while its open bit is set, so no stale head survives from an earlier frame.
+
+Arbitration priority on the T-CONT SRAM is intake, hints, phase engine, commands. Intake and
+hints are single blind writes, so they never wait for more than a cycle and need no large
+buffer. Every RAM output is registered in the wrapper, so read data reaches logic two cycles
+after the access.
+
+Sweep engine
+------------
+
+The sweep engine reads slot s in one cycle and writes slot s-k a cycle later, keeping several
+slots in flight. Everything that does not depend on the room is computed in the stages between
+the read and the charging step: the demand update, the credit sums, the hint, the DRR allowance.
+The charging step is sequential in slot order. It computes the extras of the slot (DBRu word,
+burst overhead, PLOAMu words), checks the room, makes the allocation, links the T-CONT at the
+head of its ONU's list and updates the room, the open vector and the weight sum for the next
+round. Slots on the same ONU often follow each other, so the ONU head written by one slot is
+bypassed to the next slot still in flight.
+
+A T-CONT's list pointer is written with the same state-lane write, and the first T-CONT of an
+ONU in a map points at itself to mark the tail.
+
+Surplus rounds
+--------------
+
+``olv_sp`` divides the room by the weight sum with a sequential restoring divider (one quotient
+bit per cycle), starts a round at the resume pointer, and after each round decides from the
+room and the new weight sum whether another one runs.
+
+Packer and emitter
+------------------
+
+The packer finds the next open ONU with a priority encoder over the open vector, fetches its head
+and profile, and walks its list at two cycles per record, because the next pointer comes from
+registered read data. It keeps the StartTime cursor. The emitter forwards the records with
+backpressure, counts them and closes the map. In the fallback phase the packer runs the same walk
+from the fixed-sweep heads over the fixed-sweep parts only.
+
+Configuration
+-------------
+
+The command queue holds a few entries. A COMMIT pushed before a strobe is armed by it. In the
+drain phase the command engine runs until the last armed COMMIT is at the head of the queue, and
+the commit sweep then copies every shadow entry to live, resetting the state of any slot whose
+identity changed. The live profile overheads and scheduler parameters are flip-flops copied in
+the commit phase's first cycle.
+
+The PLOAMu table holds a few ONU requests in flip-flops. Requests are armed at a strobe, charged
+by the sweep engine when an ONU's burst opens and removed at the next strobe once a map that
+carried them was sent.
+
+Deviations from the original plan
+---------------------------------
+
+The plan's slot interlock for read-modify-write requesters was dropped, because the lane split
+leaves every lane with one writer per phase. Hints became blind writes into per-target lanes for
+the same reason, and they take priority over the phase engine so that a hint is always stored
+before the pass of its target map. Credits keep only their fraction between frames, so that
+banked credit never takes room from another T-CONT's current guarantee. All four surplus rounds
+use the weighted quantum, because an unweighted last round hands the remaining room to whichever
+T-CONT comes first. Probes for idle monitor-sourced T-CONTs moved from the fixed sweep to the
+first surplus round, so that they never displace a guarantee. A report-sourced T-CONT that still
+has demand is polled when its report is two frames old, so that a fresh report arrives before the
+old one ages out. The frame number is loaded from the framer at every strobe, so a reset of the
+block alone does not shift it.

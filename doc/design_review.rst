@@ -1,0 +1,102 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had only the requirements and
+the plan, and who worked concrete cases through it. A second set of cases came later from a
+reading of the plan against the requirements. Each case below held against the plan; the fix is
+in the specification and the RTL, and the last column names the test or run that covers it.
+Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Two-bit frame tags alias after four frames: an ONU polled every fourth frame finds its
+       burst still marked open, no overhead is charged and its list loops forever.
+     - high
+     - Burst-open state is a flip-flop vector cleared by every fixed sweep. The fixed sweep
+       rewrites every per-map field and clears the status record it used. List walks are bounded
+       by an assertion.
+     - ``polls`` (poll interval 4, many frames), packer assertions
+   * - A PLOAMu request written mid-pass is emitted by the packer although the sweep never
+       charged its 12 words, and clearing it on emission loses it when the map is aborted.
+     - high
+     - Requests are armed at the strobe, charged when the burst opens, emitted only where
+       charged, and removed only after a map that carried them was sent.
+     - ``ploam_midframe``, ``cfg_basic`` (table rules)
+   * - A report from a burst at the end of the frame arrives after the next strobe and is
+       reconciled against one map only, so backlog already granted is granted again.
+     - high
+     - Records carry their upstream frame, the state keeps three maps of history, and the
+       reconciliation subtracts every map after the report's frame.
+     - ``late_report``, ``rpt_demand`` unit test
+   * - Read-modify-write intake cannot keep up with 256 bursts of four one-word allocations.
+     - high
+     - One record per allocation, written blind in one cycle into the lane of its arrival
+       parity, with the checks moved to the fixed sweep. Poll ages start staggered by slot.
+     - ``poll_burst`` (all T-CONTs polled at once), intake assertion that no record is lost
+   * - A minimum grant above the quantum starves weight-1 T-CONTs and zeroes their deficit.
+     - high
+     - The quantum is at least the minimum grant, and the deficit is cleared only when demand or
+       maximum is exhausted.
+     - ``sp_arith`` and ``sp_fair`` unit tests, ``fairness64``
+   * - One pending hint per T-CONT is overwritten before use, and a hint is granted on top of a
+       reported backlog.
+     - high (co)
+     - One hint lane per target map modulo 4; the hint raises the demand to at most the hinted
+       words, is served from assured credit first, and is cleared by the assured sweep.
+     - ``hint_lead``, ``hint_overshoot``
+   * - Surplus is granted after a quiet window left too little room for another T-CONT's
+       assured grant.
+     - medium
+     - A refused or cut fixed or assured grant raises a shortfall flag that suppresses the
+       surplus rounds.
+     - ``shortfall_quiet``
+   * - The fallback map cannot finish before the strobe while intake takes most cycles.
+     - medium
+     - Blind-write intake bounds the loss, the fallback walks only the fixed-sweep lists, and the
+       deadline is limited to 35,000.
+     - ``deadline_fallback``
+   * - The invariants are undefined for DBRu words, fixed words and polls.
+     - medium
+     - The specification defines data words and the demand used by the invariants once, and the
+       scoreboard checks exactly that.
+     - every top-level test (scoreboard invariants)
+   * - A driver read of an SRAM value holds APB for thousands of cycles behind the sweeps.
+     - low
+     - SRAM reads are queued commands with a done bit and data registers.
+     - ``cfg_basic`` (queued reads), ``reg_errors``
+   * - Commit, a write, and a second commit in one frame made the write live one frame late.
+     - low
+     - The drain phase runs the queue up to the last COMMIT pushed before the strobe.
+     - ``cfg_basic`` (two commits in one frame)
+   * - After a reset of the block alone its frame count disagrees with the frame numbers in the
+       status records for good.
+     - high
+     - The frame number is loaded from the framer at every strobe, and records are ignored
+       until the first strobe after initialization.
+     - ``reset_mid_traffic``, ``seq_basic``
+   * - Banked assured credit lets early slots take the room that later slots' current
+       guarantees need.
+     - high
+     - Credits keep only their fraction between frames, so no whole words are banked.
+     - ``banked_credit``
+   * - The last surplus round ignores weights and gives all remaining room to the first
+       T-CONT.
+     - high
+     - Every round uses the weighted quantum.
+     - ``sp_fair`` unit test, ``round_caps``
+   * - Probes for idle monitor-sourced T-CONTs are granted in the fixed sweep, ahead of
+       assured grants.
+     - medium
+     - Probes are offered in the first surplus round, after every guarantee.
+     - ``probe_order``
+   * - Backlogged T-CONTs waiting several frames for their surplus turn lose their demand to
+       aging before they are served.
+     - medium
+     - A report-sourced T-CONT with demand is polled once its report is two frames old.
+     - ``aging_poll``
