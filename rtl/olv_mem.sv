@@ -1,0 +1,319 @@
+// T-CONT and ONU SRAMs with their arbiters
+//
+// Each SRAM is a set of lanes, one olv_ram_sp per field group of its entry, sharing one address
+// and one access per cycle. A write enables only the lanes set in lane_we, so a requester never
+// rewrites a lane it does not own; a request with no lane set reads the whole entry. The sr build
+// has no hint lanes and reads them as zero. There is no slot interlock: every lane has a single
+// writer per phase, which the assertions at the end check.
+
+module olv_mem
+  import olv_pkg::*;
+#(
+    parameter olv_config_t Config = DefaultConfig
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // T-CONT SRAM
+    input  logic      [TcReqs-1:0] tc_valid,
+    input  tc_req_t   [TcReqs-1:0] tc_req,
+    output logic      [TcReqs-1:0] tc_gnt,
+    output logic      [TcReqs-1:0] tc_rvalid,
+    output tc_entry_t              tc_rdata,
+
+    // ONU SRAM
+    input  logic       [OnuReqs-1:0] onu_valid,
+    input  onu_req_t   [OnuReqs-1:0] onu_req,
+    output logic       [OnuReqs-1:0] onu_gnt,
+    output logic       [OnuReqs-1:0] onu_rvalid,
+    output onu_entry_t               onu_rdata
+);
+
+  localparam int unsigned TcAddrW = (Config.num_tcont > 1) ? $clog2(Config.num_tcont) : 1;
+  localparam int unsigned OnuAddrW = (Config.num_onu > 1) ? $clog2(Config.num_onu) : 1;
+  localparam bit HasHints = (Config.build == BuildCo);
+
+  // T-CONT arbitration
+  logic    [ TcReqs-1:0] tc_read;
+  logic                  tc_access;
+  logic                  tc_access_read;
+  tc_req_t               tc_sel;
+  logic    [TcLanes-1:0] tc_lane_req;
+  logic    [TcAddrW-1:0] tc_addr;
+
+  for (genvar index = 0; index < TcReqs; index++) begin : g_tc_read
+    assign tc_read[index] = (tc_req[index].lane_we == '0);
+  end
+
+  olv_arb #(
+      .Reqs (TcReqs),
+      .req_t(tc_req_t)
+  ) u_tc_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid    (tc_valid),
+      .read     (tc_read),
+      .req      (tc_req),
+      .gnt      (tc_gnt),
+      .rvalid   (tc_rvalid),
+      .out_valid(tc_access),
+      .out_read (tc_access_read),
+      .out_req  (tc_sel)
+  );
+
+  // A read wakes every lane, a write only the lanes it sets
+  assign tc_lane_req = {TcLanes{tc_access}} & (tc_access_read ? '1 : tc_sel.lane_we);
+  assign tc_addr = tc_sel.slot[TcAddrW-1:0];
+
+  // T-CONT lanes
+  olv_ram_sp #(
+      .Depth(Config.num_tcont),
+      .Width($bits(tc_conf_t))
+  ) u_tc_shadow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (tc_lane_req[LaneShadow]),
+      .we   (tc_sel.lane_we[LaneShadow]),
+      .addr (tc_addr),
+      .wdata(tc_sel.wdata.shadow),
+      .rdata(tc_rdata.shadow)
+  );
+
+  olv_ram_sp #(
+      .Depth(Config.num_tcont),
+      .Width($bits(tc_conf_t))
+  ) u_tc_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (tc_lane_req[LaneLive]),
+      .we   (tc_sel.lane_we[LaneLive]),
+      .addr (tc_addr),
+      .wdata(tc_sel.wdata.live),
+      .rdata(tc_rdata.live)
+  );
+
+  olv_ram_sp #(
+      .Depth(Config.num_tcont),
+      .Width($bits(tc_state_t))
+  ) u_tc_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (tc_lane_req[LaneState]),
+      .we   (tc_sel.lane_we[LaneState]),
+      .addr (tc_addr),
+      .wdata(tc_sel.wdata.state),
+      .rdata(tc_rdata.state)
+  );
+
+  for (genvar index = 0; index < 2; index++) begin : g_tc_stat
+    olv_ram_sp #(
+        .Depth(Config.num_tcont),
+        .Width($bits(stat_rec_t))
+    ) u_ram (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (tc_lane_req[LaneStat0+index]),
+        .we   (tc_sel.lane_we[LaneStat0+index]),
+        .addr (tc_addr),
+        .wdata(tc_sel.wdata.stat[index]),
+        .rdata(tc_rdata.stat[index])
+    );
+  end
+
+  if (HasHints) begin : g_tc_hint
+    for (genvar index = 0; index < HintSlots; index++) begin : g_lane
+      olv_ram_sp #(
+          .Depth(Config.num_tcont),
+          .Width($bits(hint_rec_t))
+      ) u_ram (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (tc_lane_req[LaneHint0+index]),
+          .we   (tc_sel.lane_we[LaneHint0+index]),
+          .addr (tc_addr),
+          .wdata(tc_sel.wdata.hint[index]),
+          .rdata(tc_rdata.hint[index])
+      );
+    end
+  end else begin : g_tc_no_hint
+    assign tc_rdata.hint = '0;
+  end
+
+  // ONU arbitration
+  logic     [ OnuReqs-1:0] onu_read;
+  logic                    onu_access;
+  logic                    onu_access_read;
+  onu_req_t                onu_sel;
+  logic     [OnuLanes-1:0] onu_lane_req;
+  logic     [OnuAddrW-1:0] onu_addr;
+
+  for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_read
+    assign onu_read[index] = (onu_req[index].lane_we == '0);
+  end
+
+  olv_arb #(
+      .Reqs (OnuReqs),
+      .req_t(onu_req_t)
+  ) u_onu_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid    (onu_valid),
+      .read     (onu_read),
+      .req      (onu_req),
+      .gnt      (onu_gnt),
+      .rvalid   (onu_rvalid),
+      .out_valid(onu_access),
+      .out_read (onu_access_read),
+      .out_req  (onu_sel)
+  );
+
+  assign onu_lane_req = {OnuLanes{onu_access}} & (onu_access_read ? '1 : onu_sel.lane_we);
+  assign onu_addr = onu_sel.onu[OnuAddrW-1:0];
+
+  // ONU lanes
+  olv_ram_sp #(
+      .Depth(Config.num_onu),
+      .Width($bits(onu_conf_t))
+  ) u_onu_shadow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (onu_lane_req[OnuLaneShadow]),
+      .we   (onu_sel.lane_we[OnuLaneShadow]),
+      .addr (onu_addr),
+      .wdata(onu_sel.wdata.shadow),
+      .rdata(onu_rdata.shadow)
+  );
+
+  olv_ram_sp #(
+      .Depth(Config.num_onu),
+      .Width($bits(onu_conf_t))
+  ) u_onu_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (onu_lane_req[OnuLaneLive]),
+      .we   (onu_sel.lane_we[OnuLaneLive]),
+      .addr (onu_addr),
+      .wdata(onu_sel.wdata.live),
+      .rdata(onu_rdata.live)
+  );
+
+  olv_ram_sp #(
+      .Depth(Config.num_onu),
+      .Width($bits(onu_list_t))
+  ) u_onu_list (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (onu_lane_req[OnuLaneList]),
+      .we   (onu_sel.lane_we[OnuLaneList]),
+      .addr (onu_addr),
+      .wdata(onu_sel.wdata.list),
+      .rdata(onu_rdata.list)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned Window = ReadLatency + 1;
+  localparam int unsigned TcWhoW = $clog2(TcReqs);
+  localparam int unsigned OnuWhoW = $clog2(OnuReqs);
+
+  typedef struct packed {
+    logic               valid;
+    logic [TcWhoW-1:0]  who;
+    logic [SlotW-1:0]   slot;
+    logic [TcLanes-1:0] lanes;
+  } tc_write_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [OnuWhoW-1:0]  who;
+    logic [OnuW-1:0]     onu;
+    logic [OnuLanes-1:0] lanes;
+  } onu_write_t;
+
+  function automatic logic [TcWhoW-1:0] tc_who(input logic [TcReqs-1:0] gnt);
+    tc_who = '0;
+    for (int unsigned index = 0; index < TcReqs; index++) begin
+      if (gnt[index]) tc_who = TcWhoW'(index);
+    end
+  endfunction
+
+  function automatic logic [OnuWhoW-1:0] onu_who(input logic [OnuReqs-1:0] gnt);
+    onu_who = '0;
+    for (int unsigned index = 0; index < OnuReqs; index++) begin
+      if (gnt[index]) onu_who = OnuWhoW'(index);
+    end
+  endfunction
+
+  // Recent writes, newest first
+  tc_write_t               tc_write;
+  tc_write_t  [Window-1:0] tc_history;
+  onu_write_t              onu_write;
+  onu_write_t [Window-1:0] onu_history;
+
+  assign tc_write = '{
+          valid: tc_access && !tc_access_read,
+          who: tc_who(tc_gnt),
+          slot: tc_sel.slot,
+          lanes: tc_sel.lane_we
+      };
+  assign onu_write = '{
+          valid: onu_access && !onu_access_read,
+          who: onu_who(onu_gnt),
+          onu: onu_sel.onu,
+          lanes: onu_sel.lane_we
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_history  <= '0;
+      onu_history <= '0;
+    end else begin
+      tc_history  <= {tc_history[Window-2:0], tc_write};
+      onu_history <= {onu_history[Window-2:0], onu_write};
+    end
+  end
+
+  olv_mem_tc_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tc_gnt));
+
+  olv_mem_onu_one_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(onu_gnt));
+
+  olv_mem_tc_phase_engines_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {tc_valid[TcReqCfgSweep], tc_valid[TcReqSweep], tc_valid[TcReqPack]}
+  ));
+
+  olv_mem_onu_phase_engines_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {onu_valid[OnuReqCfgSweep], onu_valid[OnuReqSweep], onu_valid[OnuReqPack]}
+  ));
+
+  for (genvar index = 0; index < TcReqs; index++) begin : g_tc_check
+    olv_mem_tc_slot_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_valid[index] |-> 32'(tc_req[index].slot) < Config.num_tcont);
+  end
+
+  for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_check
+    olv_mem_onu_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        onu_valid[index] |-> 32'(onu_req[index].onu) < Config.num_onu);
+  end
+
+  // A lane of a slot written by two requesters this close together means two owners
+  for (genvar age = 0; age < Window; age++) begin : g_owner_check
+    olv_mem_tc_lane_owner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(tc_write.valid && tc_history[age].valid && tc_history[age].slot == tc_write.slot &&
+          (tc_history[age].lanes & tc_write.lanes) != '0 && tc_history[age].who != tc_write.who));
+
+    olv_mem_onu_lane_owner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(onu_write.valid && onu_history[age].valid && onu_history[age].onu == onu_write.onu &&
+          (onu_history[age].lanes & onu_write.lanes) != '0 &&
+          onu_history[age].who != onu_write.who));
+  end
+`endif
+
+endmodule
