@@ -1,0 +1,9 @@
+// olv_ram_sp unit test
+rtl/olv_pkg.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram7_256x34.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/olv_ram_sp.sv
+dv/unit/ram/ram_check.sv
+dv/unit/ram/tb.sv
