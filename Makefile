@@ -1,0 +1,51 @@
+# Olivet-DBA build entry points
+#
+# The commands of the simulator and of synthesis sit in tools/flow.mk; see tools/README.rst.
+
+BUILD   ?= build
+VARIANT ?=
+TEST    ?=
+SEED    ?= 1
+ARGS    ?=
+STUBS   ?=
+JOBS    ?= $(shell nproc)
+REGRESS ?= dv/regress.list
+
+TOP    ?= olv_dba
+BUILDS := sr co
+LISTS  := $(BUILD)/lists
+
+.PHONY: help lists lint test elab synth clean check-tools
+
+help:
+	@echo "make lint    lint both builds (Verilator -Wall and slang)"
+	@echo "make test    run $(REGRESS) in parallel ($(JOBS) jobs)"
+	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
+	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
+	@echo "make clean   remove $(BUILD)/"
+	@echo "STUBS=dir    take sources missing from rtl/ from dir (local placeholders, never in CI)"
+
+# Flat file lists, nested lists expanded
+lists:
+	@mkdir -p $(LISTS)
+	@for list in rtl/olv_sr.f rtl/olv_co.f rtl/olv_syn.f; do \
+	  awk -v stubs='$(STUBS)' -f scripts/flist.awk $$list > $(LISTS)/$$(basename $$list) || exit 1; \
+	done
+
+# slang: parameterized code casts to widths that are sometimes already right
+lint: lists
+	@for build in $(BUILDS); do \
+	  echo "lint $$build: verilator"; \
+	  verilator --lint-only -Wall --quiet-stats --top-module $(TOP) rtl/olv_lint.vlt \
+	    -f $(LISTS)/olv_$$build.f || exit 1; \
+	  echo "lint $$build: slang"; \
+	  slang --quiet --top $(TOP) -Wextra -Wno-useless-cast -Werror \
+	    -f $(LISTS)/olv_$$build.f || exit 1; \
+	done
+	@echo "lint: clean"
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/flow.mk
