@@ -4,7 +4,8 @@
 #   run_tests.sh [--build DIR] [--jobs N] [--sim poppy|verilator] [--stubs DIR] --list FILE
 #   run_tests.sh [...] --one KIND TEST SEED [PLUSARGS]
 #
-# A list line is "<kind> <test> <seed> [plusargs]", kind sr, co or unit:<file list>, optionally
+# A list line is "<kind> <test> <seed> [plusargs]", kind sr, co, sr_small, co_small or
+# unit:<file list>, optionally
 # behind "known:". A test passes when the simulator exits 0 and its log holds a line "PASS".
 
 set -u
@@ -70,9 +71,9 @@ run_one() {
   seed=${seed:-1}
 
   case "$kind" in
-    sr | co)
+    sr | co | sr_small | co_small)
       flist=dv/tb/tb_$kind.f
-      top=tb_top
+      top=tb
       label=$kind
       plusargs="+TEST=$test $plusargs"
       ;;
