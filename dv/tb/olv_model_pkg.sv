@@ -1,0 +1,1149 @@
+// Transaction-level reference model of the bandwidth allocator
+package olv_model_pkg;
+
+  typedef struct {
+    int alloc_id;
+    int start;
+    int grant;
+    bit dbru;
+    bit ploam;
+    int profile;
+  } model_rec_t;
+
+  // Per-T-CONT facts of the latest map, for the invariant checks
+  typedef struct {
+    int alloc_id;
+    int onu;
+    bit report;
+    int demand;
+    int max_words;
+    int guaranteed;
+  } model_fact_t;
+
+  // Sources
+  localparam int SourceFixed = 0;
+  localparam int SourceReport = 1;
+  localparam int SourceMonitor = 2;
+
+  // Command ops
+  localparam int OpTcontSet = 1;
+  localparam int OpTcontDel = 2;
+  localparam int OpOnuSet = 3;
+  localparam int OpProfileSet = 4;
+  localparam int OpParamSet = 5;
+  localparam int OpCommit = 6;
+  localparam int OpReadTcont = 7;
+  localparam int OpReadOnu = 8;
+
+  // Command results
+  localparam int ResultOk = 0;
+  localparam int ResultSlotBusy = 1;
+  localparam int ResultNotFound = 2;
+  localparam int ResultBadArg = 3;
+
+  // Map outcomes
+  localparam int OutcomeNone = 0;
+  localparam int OutcomeNormal = 1;
+  localparam int OutcomeFallback = 2;
+
+  // Quiet-request answers
+  localparam int QuietStatusAccepted = 0;
+  localparam int QuietStatusTooLate = 1;
+  localparam int QuietStatusFull = 2;
+  localparam int QuietStatusMalformed = 3;
+
+  // Event counters, in bit order
+  localparam int CounterDropCrc = 0;
+  localparam int CounterDropUnprov = 1;
+  localparam int CounterDropNotReport = 2;
+  localparam int CounterDropLate = 3;
+  localparam int CounterHintReject = 4;
+  localparam int CounterHintDrop = 5;
+  localparam int CounterQuietReject = 6;
+  localparam int CounterShortfall = 7;
+  localparam int CounterDeadlineMiss = 8;
+  localparam int CounterFallback = 9;
+  localparam int CounterMapLost = 10;
+  localparam int CounterCmdRefused = 11;
+  localparam int NumCounters = 12;
+
+  // Limits and fixed sizes
+  localparam int WordLimit = 65535;
+  localparam int DeficitLimit = (1 << 24) - 1;
+  localparam int CounterLimit = 65535;
+  localparam int FrameMask = 'hFFFF;
+  localparam int ReportAgeLimit = 7;
+  localparam int PollAgeLimit = 255;
+  localparam int PloamOverheadWords = 12;
+  localparam int ReadWords = 10;
+  localparam int HintStores = 4;
+
+  // Reset values of the scheduler parameters
+  localparam int MinGrantReset = 16;
+  localparam int PollIntervalReset = 8;
+  localparam int DeadlineReset = 34000;
+
+  typedef struct {
+    bit valid;
+    int alloc_id;
+    int onu;
+    int source;
+    bit hint_enable;
+    int fixed_rate;
+    int assured_rate;
+    int max_words;
+    int weight;
+  } model_tcont_conf_t;
+
+  typedef struct {
+    bit active;
+    int profile;
+  } model_onu_conf_t;
+
+  typedef struct {
+    int min_grant;
+    int poll_interval;
+    int deadline;
+  } model_param_t;
+
+  // Dynamic state of a slot, plus what the latest pass gave it
+  typedef struct {
+    int demand;
+    int report_age;
+    int poll_age;
+    int fixed_fraction;
+    int assured_fraction;
+    int deficit;
+    int history[3];
+    int sent;
+    int fixed_words;
+    int grant;
+    int grant_fixed;
+    int guaranteed;
+    int surplus;
+    int probe;
+    bit allocated;
+    bit allocated_fixed;
+  } model_slot_t;
+
+  typedef struct {
+    bit valid;
+    int alloc_id;
+    int frame;
+    bit dbru;
+    int bufocc;
+    int words;
+  } model_status_t;
+
+  typedef struct {
+    bit valid;
+    int alloc_id;
+    int target;
+    int words;
+  } model_hint_t;
+
+  typedef struct {
+    int first;
+    int frames;
+    int words;
+  } model_quiet_t;
+
+  typedef struct {
+    int onu;
+    bit charged;
+    bit charged_fixed;
+  } model_ploam_t;
+
+  typedef struct {
+    int op;
+    int unsigned arg[4];
+  } model_command_t;
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int floor0(int value);
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  function automatic int saturate_word(int value);
+    return (value > WordLimit) ? WordLimit : int'(value);
+  endfunction
+
+  function automatic int ceil_div(int numerator, int denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  class olv_model;
+
+    // Sizes of the configuration
+    int num_tcont;
+    int num_onu;
+    int frame_words;
+    int num_profile;
+    int cmd_depth;
+    int quiet_depth;
+    int ploam_depth;
+    int max_rounds;
+    bit co;
+
+    // Shadow and live tables
+    model_tcont_conf_t shadow_tcont[];
+    model_tcont_conf_t live_tcont[];
+    model_onu_conf_t shadow_onu[];
+    model_onu_conf_t live_onu[];
+    int shadow_overhead[];
+    int live_overhead[];
+    model_param_t shadow_param;
+    model_param_t live_param;
+
+    // Dynamic state and input stores
+    model_slot_t slot_state[];
+    model_status_t status_store[][2];
+    model_hint_t hint_store[][HintStores];
+    model_quiet_t quiet_windows[$];
+    model_ploam_t ploam_table[$];
+    model_command_t command_queue[$];
+
+    // Registers
+    int counters[NumCounters];
+    int last_result;
+    int executed;
+    int unsigned read_data[ReadWords];
+    bit read_found;
+    bit read_done;
+    int resume;
+    int latest_quantum;
+    int latest_outcome;
+    int current_frame;
+
+    // Frame sequence
+    bit started;
+    bit pass_ran;
+    int pass_deadline;
+    int unpredictable_passes;
+
+    // Working state of the pass for map m
+    int map_frame;
+    int room;
+    int quiet_prefix_words;
+    int weight_sum;
+    bit pass_shortfall;
+    bit onu_open[];
+    bit onu_open_fixed[];
+    bit onu_ploam[];
+    int first_allocations[$];
+
+    // Results of the latest pass
+    model_rec_t normal_map[$];
+    model_rec_t fallback_map[$];
+    bit predictable;
+
+    function new(int num_tcont, int num_onu, int frame_words, int num_profile, int cmd_depth,
+                 int quiet_depth, int ploam_depth, bit co);
+      this.num_tcont = num_tcont;
+      this.num_onu = num_onu;
+      this.frame_words = frame_words;
+      this.num_profile = num_profile;
+      this.cmd_depth = cmd_depth;
+      this.quiet_depth = quiet_depth;
+      this.ploam_depth = ploam_depth;
+      this.max_rounds = 4;
+      this.co = co;
+      shadow_tcont = new[num_tcont];
+      live_tcont = new[num_tcont];
+      slot_state = new[num_tcont];
+      status_store = new[num_tcont];
+      hint_store = new[num_tcont];
+      shadow_onu = new[num_onu];
+      live_onu = new[num_onu];
+      onu_open = new[num_onu];
+      onu_open_fixed = new[num_onu];
+      onu_ploam = new[num_onu];
+      shadow_overhead = new[num_profile];
+      live_overhead = new[num_profile];
+      reset();
+    endfunction
+
+    // Reset and state reset
+
+    function void reset_slot(int slot);
+      slot_state[slot] = '{default: 0};
+      slot_state[slot].poll_age = slot % 8;
+      status_store[slot][0] = '{default: 0};
+      status_store[slot][1] = '{default: 0};
+      for (int store = 0; store < HintStores; store++) hint_store[slot][store] = '{default: 0};
+    endfunction
+
+    function void reset();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        shadow_tcont[slot] = '{default: 0};
+        live_tcont[slot]   = '{default: 0};
+        reset_slot(slot);
+      end
+      for (int onu = 0; onu < num_onu; onu++) begin
+        shadow_onu[onu] = '{default: 0};
+        live_onu[onu]   = '{default: 0};
+      end
+      for (int profile = 0; profile < num_profile; profile++) begin
+        shadow_overhead[profile] = 0;
+        live_overhead[profile]   = 0;
+      end
+      shadow_param = '{
+          min_grant: MinGrantReset,
+          poll_interval: PollIntervalReset,
+          deadline: DeadlineReset
+      };
+      live_param = shadow_param;
+      quiet_windows.delete();
+      ploam_table.delete();
+      command_queue.delete();
+      foreach (counters[index]) counters[index] = 0;
+      last_result = 0;
+      executed = 0;
+      foreach (read_data[index]) read_data[index] = 0;
+      read_found = 0;
+      read_done = 0;
+      resume = 0;
+      latest_quantum = 0;
+      latest_outcome = OutcomeNone;
+      current_frame = 0;
+      started = 0;
+      pass_ran = 0;
+      pass_deadline = DeadlineReset;
+      unpredictable_passes = 0;
+      pass_shortfall = 0;
+      quiet_prefix_words = 0;
+      normal_map.delete();
+      fallback_map.delete();
+      predictable = 1;
+    endfunction
+
+    // Small helpers
+
+    function int slot_of(int alloc_id);
+      return alloc_id % num_tcont;
+    endfunction
+
+    function void count(int index);
+      if (counters[index] < CounterLimit) counters[index]++;
+    endfunction
+
+    function bit eligible(int slot);
+      model_tcont_conf_t conf = live_tcont[slot];
+      return conf.valid && live_onu[conf.onu].active;
+    endfunction
+
+    function bit live_holds(int alloc_id);
+      model_tcont_conf_t conf = live_tcont[slot_of(alloc_id)];
+      return conf.valid && conf.alloc_id == alloc_id;
+    endfunction
+
+    function bit ploam_pending(int onu);
+      foreach (ploam_table[index]) if (ploam_table[index].onu == onu) return 1;
+      return 0;
+    endfunction
+
+    function int unsigned pack_conf_word(model_tcont_conf_t conf);
+      return (conf.alloc_id & 'h3FFF) | ((conf.onu & 'hFF) << 16) | ((conf.source & 3) << 24) |
+          (int'(conf.hint_enable) << 26) | (int'(conf.valid) << 27);
+    endfunction
+
+    // Commands
+
+    function bit op_valid(int op);
+      return op >= OpTcontSet && op <= OpReadOnu;
+    endfunction
+
+    function bit commit_queued();
+      foreach (command_queue[index]) if (command_queue[index].op == OpCommit) return 1;
+      return 0;
+    endfunction
+
+    function int queue_entries();
+      return command_queue.size();
+    endfunction
+
+    // A write to CMD_OP that completed without error. Commands with no
+    // COMMIT ahead of them execute at once; the rest wait for a strobe.
+    function void cmd_push(int frame, int op, int unsigned arg[4]);
+      model_command_t command;
+      command.op  = op;
+      command.arg = arg;
+      if (op == OpReadTcont || op == OpReadOnu) read_done = 0;
+      if (op == OpCommit || commit_queued()) command_queue.push_back(command);
+      else execute(command);
+    endfunction
+
+    function void finish_command(int result);
+      last_result = result;
+      executed = (executed + 1) % 256;
+      if (result != ResultOk) count(CounterCmdRefused);
+    endfunction
+
+    function void execute(model_command_t command);
+      int result = ResultOk;
+      int unsigned arg0 = command.arg[0];
+      int unsigned arg1 = command.arg[1];
+      int unsigned arg2 = command.arg[2];
+      int unsigned arg3 = command.arg[3];
+      case (command.op)
+        OpTcontSet: begin
+          model_tcont_conf_t conf;
+          int slot;
+          conf.valid = 1;
+          conf.alloc_id = arg0 & 'h3FFF;
+          conf.onu = (arg0 >> 16) & 'hFF;
+          conf.source = (arg0 >> 24) & 3;
+          conf.hint_enable = arg0[26];
+          conf.fixed_rate = arg1 & 'hFF_FFFF;
+          conf.assured_rate = arg2 & 'hFF_FFFF;
+          conf.max_words = arg3 & 'hFFFF;
+          conf.weight = (arg3 >> 16) & 'hFF;
+          slot = slot_of(conf.alloc_id);
+          if (conf.onu >= num_onu || conf.source == 3 || conf.max_words < ceil_div(
+                  conf.fixed_rate, 256
+              ))
+            result = ResultBadArg;
+          else if (shadow_tcont[slot].valid && shadow_tcont[slot].alloc_id != conf.alloc_id)
+            result = ResultSlotBusy;
+          else shadow_tcont[slot] = conf;
+        end
+        OpTcontDel: begin
+          int alloc_id = arg0 & 'h3FFF;
+          int slot = slot_of(alloc_id);
+          if (!(shadow_tcont[slot].valid && shadow_tcont[slot].alloc_id == alloc_id))
+            result = ResultNotFound;
+          else shadow_tcont[slot].valid = 0;
+        end
+        OpOnuSet: begin
+          int onu = arg0 & 'hFF;
+          int profile = (arg0 >> 8) & 3;
+          if (onu >= num_onu || profile >= num_profile) result = ResultBadArg;
+          else begin
+            shadow_onu[onu].profile = profile;
+            shadow_onu[onu].active  = arg0[16];
+          end
+        end
+        OpProfileSet: begin
+          int profile = arg0 & 3;
+          if (profile >= num_profile) result = ResultBadArg;
+          else shadow_overhead[profile] = arg1 & 'hFFFF;
+        end
+        OpParamSet: begin
+          int parameter_index = arg0 & 3;
+          case (parameter_index)
+            0:
+            if (arg1 < 1 || arg1 > 65535) result = ResultBadArg;
+            else shadow_param.min_grant = arg1;
+            1:
+            if (arg1 < 1 || arg1 > 255) result = ResultBadArg;
+            else shadow_param.poll_interval = arg1;
+            2:
+            if (arg1 < 1 || arg1 > 35000) result = ResultBadArg;
+            else shadow_param.deadline = arg1;
+            default: result = ResultBadArg;
+          endcase
+        end
+        OpCommit: result = ResultOk;
+        OpReadTcont: begin
+          int alloc_id = arg0 & 'h3FFF;
+          read_tcont(alloc_id, read_data, read_found);
+          if (!read_found) result = ResultNotFound;
+          read_done = 1;
+        end
+        OpReadOnu: begin
+          int onu = arg0 & 'hFF;
+          if (onu >= num_onu) result = ResultBadArg;
+          else begin
+            foreach (read_data[index]) read_data[index] = 0;
+            read_onu(onu, read_data[0]);
+            read_found = 1;
+          end
+          read_done = 1;
+        end
+        default:  result = ResultBadArg;
+      endcase
+      finish_command(result);
+    endfunction
+
+    function void cmd_results(output int last_result, output int executed);
+      last_result = this.last_result;
+      executed = this.executed;
+    endfunction
+
+    // RD_DATA0 to RD_DATA9 of a READ_TCONT executed now
+    function void read_tcont(int alloc_id, output int unsigned rd[10], output bit found);
+      int slot = slot_of(alloc_id);
+      model_tcont_conf_t shadow = shadow_tcont[slot];
+      model_tcont_conf_t live = live_tcont[slot];
+      rd[0] = pack_conf_word(shadow);
+      rd[1] = shadow.fixed_rate;
+      rd[2] = shadow.assured_rate;
+      rd[3] = (shadow.max_words & 'hFFFF) | ((shadow.weight & 'hFF) << 16);
+      rd[4] = pack_conf_word(live);
+      rd[5] = live.fixed_rate;
+      rd[6] = live.assured_rate;
+      rd[7] = (live.max_words & 'hFFFF) | ((live.weight & 'hFF) << 16);
+      rd[8] = (slot_state[slot].demand & 'hFFFF) | ((slot_state[slot].grant & 'hFFFF) << 16);
+      rd[9] = slot_state[slot].deficit & 'hFF_FFFF;
+      found = (shadow.valid && shadow.alloc_id == alloc_id) || (live.valid && live.alloc_id == alloc_id);
+    endfunction
+
+    function void read_onu(int onu, output int unsigned rd0);
+      rd0 = int'(shadow_onu[onu].active) | ((shadow_onu[onu].profile & 3) << 1) |
+          (int'(live_onu[onu].active) << 8) | ((live_onu[onu].profile & 3) << 9);
+    endfunction
+
+    // RD_DATA of the latest queued read
+    function void read_result(output int unsigned rd[10], output bit found, output bit done);
+      rd = read_data;
+      found = read_found;
+      done = read_done;
+    endfunction
+
+    // Drain and commit
+
+    // Shadow copies become live. A slot whose identity changes starts over.
+    function void commit();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_tcont_conf_t previous = live_tcont[slot];
+        model_tcont_conf_t staged = shadow_tcont[slot];
+        live_tcont[slot] = staged;
+        if (previous.valid != staged.valid || previous.alloc_id != staged.alloc_id ||
+            previous.onu != staged.onu || previous.source != staged.source)
+          reset_slot(slot);
+      end
+      live_onu = shadow_onu;
+      live_overhead = shadow_overhead;
+      live_param = shadow_param;
+    endfunction
+
+    // Commands up to the last COMMIT, then the commit itself. Returns the
+    // commands behind that COMMIT, which run once the commit phase ends.
+    function void drain(output model_command_t behind[$]);
+      int last_commit = -1;
+      behind.delete();
+      foreach (command_queue[index]) if (command_queue[index].op == OpCommit) last_commit = index;
+      if (last_commit < 0) return;
+      for (int index = 0; index <= last_commit; index++) begin
+        if (command_queue[index].op != OpCommit) execute(command_queue[index]);
+      end
+      commit();
+      for (int index = 0; index <= last_commit; index++) begin
+        if (command_queue[index].op == OpCommit) finish_command(ResultOk);
+      end
+      for (int index = last_commit + 1; index < command_queue.size(); index++)
+      behind.push_back(command_queue[index]);
+      command_queue.delete();
+    endfunction
+
+    // Allocation-status intake
+
+    function void status(int frame, int alloc_id, int st_frame, bit dbru, int bufocc, bit crc_fail,
+                         int words);
+      model_status_t record;
+      if (!started) return;
+      if (crc_fail) begin
+        count(CounterDropCrc);
+        dbru = 0;
+      end
+      record.valid = 1;
+      record.alloc_id = alloc_id;
+      record.frame = st_frame & FrameMask;
+      record.dbru = dbru;
+      record.bufocc = saturate_word(bufocc);
+      record.words = words;
+      status_store[slot_of(alloc_id)][frame&1] = record;
+    endfunction
+
+    // Quiet windows
+
+    function int quiet(int frame, int offset, int words, bit apb);
+      model_quiet_t window;
+      int answer;
+      if (offset < 2) answer = QuietStatusTooLate;
+      else if (words == 0) answer = QuietStatusMalformed;
+      else if (quiet_windows.size() >= quiet_depth) answer = QuietStatusFull;
+      else answer = QuietStatusAccepted;
+      if (answer != QuietStatusAccepted) begin
+        count(CounterQuietReject);
+        return answer;
+      end
+      window.first  = (frame + offset) & FrameMask;
+      window.frames = ceil_div(words, frame_words);
+      window.words  = words;
+      quiet_windows.push_back(window);
+      return answer;
+    endfunction
+
+    function int quiet_part(model_quiet_t window, int frame);
+      int index = (frame - window.first) & FrameMask;
+      if (index >= window.frames) return 0;
+      return min2(window.words - index * frame_words, frame_words);
+    endfunction
+
+    // A window is held until the strobe of the last frame it covers
+    function void retire_quiet(int frame);
+      for (int index = quiet_windows.size() - 1; index >= 0; index--) begin
+        int last = (quiet_windows[index].first + quiet_windows[index].frames - 1) & FrameMask;
+        if (((frame - last) & FrameMask) < 'h8000) quiet_windows.delete(index);
+      end
+    endfunction
+
+    function int quiet_prefix_of(int frame);
+      int prefix = 0;
+      foreach (quiet_windows[index]) prefix = max2(prefix, quiet_part(quiet_windows[index], frame));
+      return prefix;
+    endfunction
+
+    // PLOAMu requests
+
+    function bit ploam_req(int frame, int onu);
+      if (onu >= num_onu) return 1;
+      if (ploam_pending(onu)) return 0;
+      if (ploam_table.size() >= ploam_depth) return 1;
+      ploam_table.push_back('{onu: onu, charged: 0, charged_fixed: 0});
+      return 0;
+    endfunction
+
+    // A request charged in the map that just ended leaves the table when
+    // that map reached the upstream side with its PLOAMu grant.
+    function void retire_ploam(int outcome);
+      for (int index = ploam_table.size() - 1; index >= 0; index--) begin
+        model_ploam_t entry = ploam_table[index];
+        if (entry.charged && (outcome == OutcomeNormal ||
+                              (outcome == OutcomeFallback && entry.charged_fixed)))
+          ploam_table.delete(index);
+        else begin
+          ploam_table[index].charged = 0;
+          ploam_table[index].charged_fixed = 0;
+        end
+      end
+    endfunction
+
+    // Schedule hints
+
+    function void hint(int frame, int alloc_id, int offset, int words);
+      int target;
+      if (!co) return;
+      if (offset < 2 || offset > 4) begin
+        count(CounterHintReject);
+        return;
+      end
+      target = (frame + offset) & FrameMask;
+      hint_store[slot_of(alloc_id)][target%HintStores] = '{valid: 1, alloc_id: alloc_id,
+                                                           target: target, words: words};
+    endfunction
+
+    // Frame start
+
+    // Strobe of frame `frame`; `outcome` is how the map of this frame ended
+    function void strobe(int frame, int outcome);
+      model_command_t behind[$];
+      current_frame = frame & FrameMask;
+      if (!pass_ran) outcome = OutcomeNone;
+      latest_outcome = outcome;
+
+      // Outcome of the map that just ended
+      if (pass_ran) begin
+        if (outcome == OutcomeFallback) begin
+          count(CounterDeadlineMiss);
+          count(CounterFallback);
+        end else if (outcome == OutcomeNone) begin
+          if (pass_deadline < frame_words) count(CounterDeadlineMiss);
+          count(CounterMapLost);
+          unpredictable_passes = 3;
+        end
+      end
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        case (outcome)
+          OutcomeNormal: slot_state[slot].sent = slot_state[slot].grant;
+          OutcomeFallback: slot_state[slot].sent = slot_state[slot].grant_fixed;
+          default: slot_state[slot].sent = 0;
+        endcase
+      end
+      retire_ploam(outcome);
+      retire_quiet(current_frame);
+
+      // Pass for map frame+1
+      drain(behind);
+      predictable = (unpredictable_passes == 0);
+      if (unpredictable_passes > 0) unpredictable_passes--;
+      started = 1;
+      run_pass(current_frame);
+      pass_ran = 1;
+      pass_deadline = live_param.deadline;
+
+      // Commands behind the COMMIT are taken to run after the sweeps, so a
+      // read among them sees the state the pass left
+      foreach (behind[index]) execute(behind[index]);
+    endfunction
+
+    // Pass
+
+    function void run_pass(int frame);
+      map_frame = (frame + 1) & FrameMask;
+      quiet_prefix_words = quiet_prefix_of(map_frame);
+      room = frame_words - quiet_prefix_words;
+      weight_sum = 0;
+      pass_shortfall = 0;
+      first_allocations.delete();
+      for (int onu = 0; onu < num_onu; onu++) begin
+        onu_open[onu] = 0;
+        onu_open_fixed[onu] = 0;
+        onu_ploam[onu] = 0;
+      end
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        slot_state[slot].fixed_words = 0;
+        slot_state[slot].grant = 0;
+        slot_state[slot].grant_fixed = 0;
+        slot_state[slot].guaranteed = 0;
+        slot_state[slot].surplus = 0;
+        slot_state[slot].probe = 0;
+        slot_state[slot].allocated = 0;
+        slot_state[slot].allocated_fixed = 0;
+      end
+
+      fixed_sweep(frame);
+      assured_sweep();
+      for (int slot = 0; slot < num_tcont; slot++)
+      slot_state[slot].guaranteed = slot_state[slot].grant;
+      surplus_rounds();
+      pack();
+    endfunction
+
+    // Charging
+
+    // Cost of an allocation beyond its data words
+    function int extras_of(int slot);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int extras = 0;
+      if (slot_state[slot].allocated) return 0;
+      if (conf.source == SourceReport) extras += 1;
+      if (!onu_open[conf.onu]) begin
+        extras += live_overhead[live_onu[conf.onu].profile];
+        if (ploam_pending(conf.onu)) extras += PloamOverheadWords;
+      end
+      return extras;
+    endfunction
+
+    function void allocate(int slot, int words, int extras, bit fixed_phase);
+      int onu = live_tcont[slot].onu;
+      room -= words + extras;
+      if (!slot_state[slot].allocated) begin
+        slot_state[slot].allocated = 1;
+        first_allocations.push_back(slot);
+        if (!onu_open[onu]) begin
+          onu_open[onu] = 1;
+          onu_open_fixed[onu] = fixed_phase;
+          if (ploam_pending(onu)) begin
+            onu_ploam[onu] = 1;
+            foreach (ploam_table[index]) begin
+              if (ploam_table[index].onu == onu) begin
+                ploam_table[index].charged = 1;
+                ploam_table[index].charged_fixed = fixed_phase;
+              end
+            end
+          end
+        end
+      end
+      slot_state[slot].grant += words;
+      slot_state[slot].poll_age = 0;
+    endfunction
+
+    // Demand update
+
+    function void update_demand(int slot, int frame);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int store = (frame - 1) & 1;
+      bit applied = 0;
+
+      // History
+      slot_state[slot].history[2] = slot_state[slot].history[1];
+      slot_state[slot].history[1] = slot_state[slot].history[0];
+      slot_state[slot].history[0] = slot_state[slot].sent;
+
+      // Stored record
+      if (status_store[slot][store].valid) begin
+        model_status_t record = status_store[slot][store];
+        status_store[slot][store].valid = 0;
+        if (!conf.valid || conf.alloc_id != record.alloc_id) count(CounterDropUnprov);
+        else begin
+          int age = (frame - record.frame) & 'hFF;
+          if (age != 1 && age != 2) count(CounterDropLate);
+          else begin
+            case (conf.source)
+              SourceReport: begin
+                if (record.dbru) begin
+                  int drained = slot_state[slot].history[0];
+                  if (age == 2) drained += slot_state[slot].history[1];
+                  slot_state[slot].demand = floor0(record.bufocc - drained);
+                  slot_state[slot].report_age = 0;
+                  applied = 1;
+                end
+              end
+              SourceMonitor: begin
+                int sent_then = (age == 1) ? slot_state[slot].history[1] :
+                    slot_state[slot].history[2];
+                if (record.dbru) count(CounterDropNotReport);
+                if (sent_then > 0) begin
+                  if (record.words >= sent_then)
+                    slot_state[slot].demand = saturate_word(
+                        sent_then + max2(sent_then / 2, live_param.min_grant)
+                    );
+                  else slot_state[slot].demand = record.words;
+                  slot_state[slot].report_age = 0;
+                  applied = 1;
+                end
+              end
+              default: begin
+                if (record.dbru) count(CounterDropNotReport);
+              end
+            endcase
+          end
+        end
+      end
+
+      // No record applied
+      if (!applied) begin
+        if (conf.source == SourceReport)
+          slot_state[slot].demand = floor0(slot_state[slot].demand - slot_state[slot].history[0]);
+        slot_state[slot].report_age = min2(slot_state[slot].report_age + 1, ReportAgeLimit);
+        if (slot_state[slot].report_age > 4) slot_state[slot].demand = 0;
+      end
+
+      if (conf.source == SourceFixed || !conf.valid) slot_state[slot].demand = 0;
+      slot_state[slot].poll_age = min2(slot_state[slot].poll_age + 1, PollAgeLimit);
+    endfunction
+
+    // Fixed sweep
+
+    function void fixed_sweep(int frame);
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_tcont_conf_t conf = live_tcont[slot];
+        update_demand(slot, frame);
+        if (!eligible(slot)) begin
+          slot_state[slot].fixed_fraction = 0;
+          slot_state[slot].assured_fraction = 0;
+          slot_state[slot].deficit = 0;
+        end else begin
+          int credit = slot_state[slot].fixed_fraction + conf.fixed_rate;
+          int words = saturate_word(credit >> 8);
+          int extras = extras_of(slot);
+          slot_state[slot].fixed_fraction = credit & 'hFF;
+          slot_state[slot].fixed_words = words;
+          if (words > 0) begin
+            if (words + extras <= room) begin
+              allocate(slot, words, extras, 1);
+              slot_state[slot].allocated_fixed = 1;
+              slot_state[slot].grant_fixed = words;
+            end else begin
+              pass_shortfall = 1;
+              count(CounterShortfall);
+            end
+          end else if (conf.source == SourceReport &&
+                       (slot_state[slot].poll_age >= live_param.poll_interval ||
+                        (slot_state[slot].demand > 0 && slot_state[slot].report_age >= 2))) begin
+            if (extras <= room) begin
+              allocate(slot, 0, extras, 1);
+              slot_state[slot].allocated_fixed = 1;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Assured sweep
+
+    function void assured_sweep();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_tcont_conf_t conf = live_tcont[slot];
+
+        // Hint for this map
+        if (co && hint_store[slot][map_frame%HintStores].valid) begin
+          model_hint_t stored = hint_store[slot][map_frame%HintStores];
+          hint_store[slot][map_frame%HintStores].valid = 0;
+          if (stored.target == map_frame && eligible(
+                  slot
+              ) && conf.hint_enable && conf.alloc_id == stored.alloc_id)
+            slot_state[slot].demand = max2(slot_state[slot].demand, stored.words);
+          else count(CounterHintDrop);
+        end
+
+        if (eligible(slot)) begin
+          int credit = slot_state[slot].assured_fraction + conf.assured_rate;
+          int granted = slot_state[slot].grant;
+          int want = min2(
+              saturate_word(
+                  credit >> 8
+              ),
+              min2(
+                  slot_state[slot].demand - granted, conf.max_words - granted)
+          );
+          slot_state[slot].assured_fraction = credit & 'hFF;
+          if (want > 0) begin
+            int extras = extras_of(slot);
+            int words = (room < extras) ? 0 : min2(want, room - extras);
+            if (words > 0) allocate(slot, words, extras, 0);
+            if (words < want) begin
+              pass_shortfall = 1;
+              count(CounterShortfall);
+            end
+          end
+          granted = slot_state[slot].grant;
+          if (conf.weight > 0 && slot_state[slot].demand > granted && conf.max_words > granted)
+            weight_sum += conf.weight;
+        end
+      end
+    endfunction
+
+    // Surplus rounds
+
+    function void surplus_rounds();
+      int min_grant = live_param.min_grant;
+      latest_quantum = 0;
+      if (pass_shortfall || room == 0) return;
+      for (int round = 1; round <= max_rounds; round++) begin
+        int quantum;
+        int start = resume;
+        int next_weight_sum = 0;
+        if (round > 1 && (weight_sum == 0 || room == 0)) break;
+        quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(room, weight_sum), min_grant);
+        if (round == 1) latest_quantum = quantum;
+        for (int visit = 0; visit < num_tcont; visit++) begin
+          int slot = (start + visit) % num_tcont;
+          if (room == 0) break;
+          surplus_visit(slot, round, quantum, next_weight_sum);
+        end
+        weight_sum = next_weight_sum;
+      end
+    endfunction
+
+    function void surplus_visit(int slot, int round, int quantum, inout int next_weight_sum);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int min_grant = live_param.min_grant;
+      int granted = slot_state[slot].grant;
+      int demand = slot_state[slot].demand;
+      int max_words = conf.max_words;
+
+      if (!eligible(slot)) begin
+        slot_state[slot].deficit = 0;
+        return;
+      end
+
+      // Probe
+      if (round == 1 && conf.source == SourceMonitor && demand == 0 &&
+          !slot_state[slot].allocated && slot_state[slot].poll_age >= live_param.poll_interval)
+      begin
+        int words = min2(min_grant, max_words);
+        int extras = extras_of(slot);
+        if (words > 0 && words + extras <= room) begin
+          allocate(slot, words, extras, 0);
+          slot_state[slot].probe = words;
+        end
+        return;
+      end
+
+      // Weighted grant
+      if (conf.weight > 0 && demand > granted && max_words > granted) begin
+        longint credit = longint'(slot_state[slot].deficit) + longint'(conf.weight) * quantum;
+        int allowance = (credit > longint'(DeficitLimit)) ? DeficitLimit : int'(credit);
+        int demand_left = demand - granted;
+        int max_left = max_words - granted;
+        int want = min2(allowance, min2(demand_left, max_left));
+        int extras = extras_of(slot);
+        int words = (room < extras) ? 0 : min2(want, room - extras);
+        if (words < min_grant && words < demand_left && words < max_left) words = 0;
+        if (words > 0) begin
+          allocate(slot, words, extras, 0);
+          slot_state[slot].surplus += words;
+          resume = (slot + 1) % num_tcont;
+        end
+        if (words == demand_left || words == max_left) slot_state[slot].deficit = 0;
+        else slot_state[slot].deficit = allowance - words;
+        if (demand_left - words > 0 && max_left - words > 0) next_weight_sum += conf.weight;
+      end else slot_state[slot].deficit = 0;
+    endfunction
+
+    // Packing
+
+    function void pack();
+      int cursor = quiet_prefix_words;
+      int fallback_cursor = quiet_prefix_words;
+      int onu_slots[][$];
+      normal_map.delete();
+      fallback_map.delete();
+
+      // Burst lists, T-CONT allocated last first
+      onu_slots = new[num_onu];
+      for (int index = first_allocations.size() - 1; index >= 0; index--) begin
+        int slot = first_allocations[index];
+        onu_slots[live_tcont[slot].onu].push_back(slot);
+      end
+
+      for (int onu = 0; onu < num_onu; onu++) begin
+        int profile = live_onu[onu].profile;
+        int preamble = live_overhead[profile] + (onu_ploam[onu] ? PloamOverheadWords : 0);
+        bit first;
+
+        // Normal map
+        if (onu_slots[onu].size() > 0) begin
+          int start = cursor + preamble;
+          first = 1;
+          for (int index = 0; index < onu_slots[onu].size(); index++) begin
+            int slot = onu_slots[onu][index];
+            bit report = (live_tcont[slot].source == SourceReport);
+            model_rec_t record;
+            record.alloc_id = live_tcont[slot].alloc_id;
+            record.start = start;
+            record.grant = slot_state[slot].grant + int'(report);
+            record.dbru = report;
+            record.ploam = first && onu_ploam[onu];
+            record.profile = profile;
+            normal_map.push_back(record);
+            start += record.grant;
+            first = 0;
+          end
+          cursor = start;
+        end
+
+        // Fallback map, fixed-sweep parts only
+        if (onu_open_fixed[onu]) begin
+          int start = fallback_cursor + preamble;
+          first = 1;
+          for (int index = 0; index < onu_slots[onu].size(); index++) begin
+            int slot = onu_slots[onu][index];
+            bit report = (live_tcont[slot].source == SourceReport);
+            model_rec_t record;
+            if (!slot_state[slot].allocated_fixed) continue;
+            record.alloc_id = live_tcont[slot].alloc_id;
+            record.start = start;
+            record.grant = slot_state[slot].grant_fixed + int'(report);
+            record.dbru = report;
+            record.ploam = first && onu_ploam[onu];
+            record.profile = profile;
+            fallback_map.push_back(record);
+            start += record.grant;
+            first = 0;
+          end
+          fallback_cursor = start;
+        end
+      end
+    endfunction
+
+    // Registers and resynchronization
+
+    function int counter(int idx);
+      return counters[idx];
+    endfunction
+
+    function void clear_counter(int idx);
+      counters[idx] = 0;
+    endfunction
+
+    function int quantum();
+      return latest_quantum;
+    endfunction
+
+    function int resume_pointer();
+      return resume;
+    endfunction
+
+    function void set_deficit(int alloc_id, int deficit);
+      slot_state[slot_of(alloc_id)].deficit = deficit;
+    endfunction
+
+    function void set_resume(int slot);
+      resume = slot % num_tcont;
+    endfunction
+
+    function int live_min_grant();
+      return live_param.min_grant;
+    endfunction
+
+    function int live_poll_interval();
+      return live_param.poll_interval;
+    endfunction
+
+    function int live_deadline();
+      return live_param.deadline;
+    endfunction
+
+    function int live_profile_overhead(int profile);
+      return live_overhead[profile];
+    endfunction
+
+    // Facts of the latest map
+
+    function int quiet_prefix();
+      return quiet_prefix_words;
+    endfunction
+
+    function int demand_for_invariant(int alloc_id);
+      int slot = slot_of(alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return max2(
+          max2(slot_state[slot].fixed_words, slot_state[slot].demand), slot_state[slot].probe
+      );
+    endfunction
+
+    function int max_words(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return live_tcont[slot_of(alloc_id)].max_words;
+    endfunction
+
+    function bit shortfall();
+      return pass_shortfall;
+    endfunction
+
+    function int surplus_words(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].surplus;
+    endfunction
+
+    function int probe_words(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].probe;
+    endfunction
+
+    function int granted_words(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].grant;
+    endfunction
+
+    function int guaranteed_words(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].guaranteed;
+    endfunction
+
+    // Every T-CONT eligible in the latest pass
+    function void map_facts(output model_fact_t facts[int]);
+      facts.delete();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_tcont_conf_t conf = live_tcont[slot];
+        model_fact_t fact;
+        if (!eligible(slot)) continue;
+        fact.alloc_id = conf.alloc_id;
+        fact.onu = conf.onu;
+        fact.report = (conf.source == SourceReport);
+        fact.demand = demand_for_invariant(conf.alloc_id);
+        fact.max_words = conf.max_words;
+        fact.guaranteed = slot_state[slot].guaranteed;
+        facts[conf.alloc_id] = fact;
+      end
+    endfunction
+
+    function void overheads(output int words[]);
+      words = new[num_profile];
+      foreach (words[profile]) words[profile] = live_overhead[profile];
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,663 @@
+// Directed scenarios for the reference model, expected values worked out by hand
+module tb;
+  import olv_model_pkg::*;
+  import olv_scoreboard_pkg::*;
+
+  localparam int FullTconts = 1024;
+  localparam int FullOnus = 256;
+  localparam int FullFrame = 38880;
+  localparam int SmallTconts = 64;
+  localparam int SmallOnus = 16;
+  localparam int SmallFrame = 4000;
+
+  olv_scoreboard board;
+  model_rec_t no_records[$];
+  int checks;
+  int failures;
+
+  function automatic model_rec_t record(int alloc_id, int start, int grant, bit dbru, bit ploam,
+                                        int profile);
+    model_rec_t result;
+    result.alloc_id = alloc_id;
+    result.start = start;
+    result.grant = grant;
+    result.dbru = dbru;
+    result.ploam = ploam;
+    result.profile = profile;
+    return result;
+  endfunction
+
+  function automatic void expect_value(string label, int seen, int expected);
+    checks++;
+    if (seen != expected) begin
+      failures++;
+      $error("%s: expected %0d, seen %0d", label, expected, seen);
+    end
+  endfunction
+
+  // Both maps of the latest pass, then the invariants on the normal one
+  function automatic void expect_maps(olv_model model, string label, model_rec_t normal[$],
+                                      model_rec_t fallback[$]);
+    model_fact_t facts[int];
+    int overhead[];
+    checks++;
+    if (!board.compare(normal, model.normal_map, {label, " normal"})) failures++;
+    if (!board.compare(fallback, model.fallback_map, {label, " fallback"})) failures++;
+    model.map_facts(facts);
+    model.overheads(overhead);
+    if (!board.check_invariants(
+            model.normal_map,
+            model.frame_words,
+            model.quiet_prefix(),
+            overhead,
+            facts,
+            model.live_min_grant(),
+            model.shortfall(),
+            1,
+            label
+        ))
+      failures++;
+  endfunction
+
+  function automatic void push(olv_model model, int frame, int op, int unsigned arg0 = 0,
+                               int unsigned arg1 = 0, int unsigned arg2 = 0, int unsigned arg3 = 0);
+    int unsigned arg[4];
+    arg[0] = arg0;
+    arg[1] = arg1;
+    arg[2] = arg2;
+    arg[3] = arg3;
+    model.cmd_push(frame, op, arg);
+  endfunction
+
+  function automatic void tcont_set(olv_model model, int frame, int alloc_id, int onu, int source,
+                                    bit hint_enable, int fixed_rate, int assured_rate,
+                                    int max_words, int weight);
+    push(model, frame, OpTcontSet, alloc_id | (onu << 16) | (source << 24) | (hint_enable << 26),
+         fixed_rate, assured_rate, max_words | (weight << 16));
+  endfunction
+
+  function automatic void onu_set(olv_model model, int frame, int onu, int profile, bit active);
+    push(model, frame, OpOnuSet, onu | (profile << 8) | (active << 16));
+  endfunction
+
+  function automatic void expect_result(olv_model model, string label, int result, int executed);
+    int last_result;
+    int count;
+    model.cmd_results(last_result, count);
+    expect_value({label, " result"}, last_result, result);
+    expect_value({label, " executed"}, count, executed);
+  endfunction
+
+  // Words per frame with 8 fraction bits
+  function automatic int rate(int words);
+    return words * 256;
+  endfunction
+
+  // One report-sourced T-CONT, fixed 40 and assured 120, on a profile with
+  // overhead 30, full-size configuration
+  task automatic report_tcont();
+    olv_model model = new(FullTconts, FullOnus, FullFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    push(model, 0, OpProfileSet, 1, 30);
+    onu_set(model, 0, 3, 1, 1);
+    tcont_set(model, 0, 1029, 3, SourceReport, 0, rate(40), rate(120), 1000, 1);
+    push(model, 0, OpCommit);
+    expect_result(model, "report setup", ResultOk, 3);
+
+    // Map 101. Alloc-ID 1029 sits in slot 5. Demand 0, so the fixed 40
+    // words alone: cost 40 + DBRu 1 + overhead 30, first record at word 30.
+    // No T-CONT joins W, so the quantum is the minimum grant 16.
+    model.strobe(100, OutcomeNone);
+    expect_result(model, "report commit", ResultOk, 4);
+    expect_maps(model, "report map 101", '{record(1029, 30, 41, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+    expect_value("report quantum 101", model.quantum(), 16);
+
+    // Map 102. h0 = 40, demand stays 0, same map.
+    model.strobe(101, OutcomeNormal);
+    expect_maps(model, "report map 102", '{record(1029, 30, 41, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+
+    // A DBRu of 500 words in upstream frame 101
+    model.status(101, 1029, 101, 1, 500, 0, 41);
+
+    // Map 103. Age 1, demand 500 - h0 40 = 460. Fixed 40, assured
+    // min(120, 420, 960) = 120, R = 38880 - 71 - 120 = 38689, W = 1,
+    // Q = 38689. Round 1 gives min(38689, 300, 840) = 300: data 460.
+    model.strobe(102, OutcomeNormal);
+    expect_maps(model, "report map 103", '{record(1029, 30, 461, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+    expect_value("report quantum 103", model.quantum(), 38689);
+    expect_value("report surplus 103", model.surplus_words(1029), 300);
+    expect_value("report demand 103", model.demand_for_invariant(1029), 460);
+    expect_value("report resume 103", model.resume_pointer(), 6);
+
+    // Map 104 after map 103 went out as the fallback map: h0 = 40, the
+    // fixed part only, so demand 460 - 40 = 420 and the data words 420.
+    model.strobe(103, OutcomeFallback);
+    expect_maps(model, "report map 104", '{record(1029, 30, 421, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+    expect_value("report deadline misses", model.counter(CounterDeadlineMiss), 1);
+    expect_value("report fallbacks", model.counter(CounterFallback), 1);
+
+    // Demand 420 and 420 data words granted, no deficit
+    model.read_tcont(1029, read_back, found);
+    expect_value("report read found", found, 1);
+    expect_value("report read demand and grant", read_back[8], 420 | (420 << 16));
+    expect_value("report read deficit", read_back[9], 0);
+    expect_value("report read live identity", read_back[4],
+                 1029 | (3 << 16) | (1 << 24) | (1 << 27));
+
+    // Map 105: h0 = 420 takes the demand to 0, fixed words alone
+    model.strobe(104, OutcomeNormal);
+    expect_maps(model, "report map 105", '{record(1029, 30, 41, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+
+    // Map 106: a DBRu of 900 from upstream frame 103 arrives a frame late.
+    // Age 2, so both maps sent since then come off: 900 - h0 40 - h1 420
+    // = 440. Fixed 40, assured 120, round 1 the remaining 280.
+    model.status(104, 1029, 103, 1, 900, 0, 41);
+    model.strobe(105, OutcomeNormal);
+    expect_maps(model, "report map 106", '{record(1029, 30, 441, 1, 0, 1)},
+                '{record(1029, 30, 41, 1, 0, 1)});
+  endtask
+
+  // Burst lists in reverse order of first allocation, PLOAMu and the
+  // fallback map, small configuration
+  task automatic burst_order();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    push(model, 19, OpProfileSet, 0, 10);
+    push(model, 19, OpProfileSet, 2, 20);
+    onu_set(model, 19, 1, 2, 1);
+    onu_set(model, 19, 4, 0, 1);
+    tcont_set(model, 19, 70, 4, SourceFixed, 0, 'h880, 0, 20, 0);
+    tcont_set(model, 19, 3, 4, SourceReport, 0, 0, rate(10), 100, 0);
+    tcont_set(model, 19, 9, 1, SourceFixed, 0, rate(5), 0, 5, 0);
+    tcont_set(model, 19, 12, 1, SourceReport, 0, rate(2), 0, 50, 2);
+    push(model, 19, OpCommit);
+    expect_value("burst PLOAMu request", model.ploam_req(19, 4), 0);
+
+    // Map 21, fixed sweep in slot order. Slot 3 (Alloc-ID 3) has no
+    // demand and poll age 4, so no poll. Slot 6 (Alloc-ID 70) gets 8 words
+    // of its 8.5 and opens ONU 4 with overhead 10 and PLOAMu 12. Slot 9
+    // opens ONU 1 (overhead 20) with 5 words, slot 12 adds 2 words and
+    // its DBRu. ONU 1 first: 12 at 20 (3 words), 9 at 23; cursor 28.
+    // ONU 4: 70 at 28 + 10 + 12 = 50 with PLOAMu.
+    model.strobe(20, OutcomeNone);
+    expect_maps(
+        model, "burst map 21",
+        '{record(12, 20, 3, 1, 0, 2), record(9, 23, 5, 0, 0, 2), record(70, 50, 8, 0, 1, 0)},
+        '{record(12, 20, 3, 1, 0, 2), record(9, 23, 5, 0, 0, 2), record(70, 50, 8, 0, 1, 0)});
+
+    // A DBRu of 30 words for Alloc-ID 3
+    model.status(20, 3, 20, 1, 30, 0, 1);
+
+    // Map 22. The PLOAMu request left at the strobe. Slot 6 now has
+    // 0.5 + 8.5 = 9 words. Slot 3 gets demand 30 and an assured grant of
+    // min(10, 30, 100) = 10, its first allocation and the last one in the
+    // pass, so it leads the burst of ONU 4: 3 at 28 + 10 = 38 (11 words),
+    // 70 at 49. The fallback map keeps 70 alone, at 38.
+    model.strobe(21, OutcomeNormal);
+    expect_maps(model, "burst map 22",
+                '{
+                    record(12, 20, 3, 1, 0, 2),
+                    record(9, 23, 5, 0, 0, 2),
+                    record(3, 38, 11, 1, 0, 0),
+                    record(70, 49, 9, 0, 0, 0)
+                },
+                '{
+                    record(12, 20, 3, 1, 0, 2),
+                    record(9, 23, 5, 0, 0, 2),
+                    record(70, 38, 9, 0, 0, 0)
+                });
+  endtask
+
+  // A quiet window that leaves too little room, small configuration
+  task automatic quiet_shortfall();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    push(model, 39, OpProfileSet, 0, 4);
+    onu_set(model, 39, 2, 0, 1);
+    tcont_set(model, 39, 20, 2, SourceFixed, 0, rate(100), 0, 100, 0);
+    tcont_set(model, 39, 21, 2, SourceReport, 0, 0, rate(50), 3000, 1);
+    push(model, 39, OpCommit);
+
+    // Map 41: fixed 100 words at 4
+    model.strobe(40, OutcomeNone);
+    expect_maps(model, "quiet map 41", '{record(20, 4, 100, 0, 0, 0)},
+                '{record(20, 4, 100, 0, 0, 0)});
+
+    // Requests in frame 40: a window of 3,950 words over frame 42, then
+    // one too late and one malformed
+    expect_value("quiet accepted", model.quiet(40, 2, 3950, 0), QuietStatusAccepted);
+    expect_value("quiet too late", model.quiet(40, 1, 10, 0), QuietStatusTooLate);
+    expect_value("quiet malformed", model.quiet(40, 3, 0, 1), QuietStatusMalformed);
+    expect_value("quiet rejects", model.counter(CounterQuietReject), 2);
+    model.status(40, 21, 40, 1, 200, 0, 1);
+
+    // Map 42: R = 50. The fixed 100 (cost 104) is refused. Alloc-ID 21 has
+    // demand 200, wants its assured min(50, 200, 3000) = 50 with extras
+    // 1 + 4, and gets 45. Two shortfalls, no surplus round.
+    model.strobe(41, OutcomeNormal);
+    expect_maps(model, "quiet map 42", '{record(21, 3954, 46, 1, 0, 0)}, no_records);
+    expect_value("quiet shortfalls", model.counter(CounterShortfall), 2);
+    expect_value("quiet shortfall flag", model.shortfall(), 1);
+    expect_value("quiet quantum 42", model.quantum(), 0);
+    expect_value("quiet prefix 42", model.quiet_prefix(), 3950);
+
+    // Map 43: the window is gone. Demand 200 - 45 = 155, assured 50,
+    // R = 4000 - 104 - 50 - 1 = 3845, Q = 3845, round 1 gives 105.
+    // Alloc-ID 21 was allocated last, so it leads the burst.
+    model.strobe(42, OutcomeNormal);
+    expect_maps(model, "quiet map 43",
+                '{record(21, 4, 156, 1, 0, 0), record(20, 160, 100, 0, 0, 0)},
+                '{record(20, 4, 100, 0, 0, 0)});
+    expect_value("quiet quantum 43", model.quantum(), 3845);
+    expect_value("quiet prefix 43", model.quiet_prefix(), 0);
+  endtask
+
+  // Command checks, result codes and COMMIT ordering, small configuration
+  task automatic commands();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+    bit done;
+
+    tcont_set(model, 6, 5, 16, SourceFixed, 0, rate(1), 0, 10, 0);
+    expect_result(model, "ONU out of range", ResultBadArg, 1);
+    tcont_set(model, 6, 5, 0, 3, 0, rate(1), 0, 10, 0);
+    expect_result(model, "source 3", ResultBadArg, 2);
+    tcont_set(model, 6, 5, 0, SourceFixed, 0, 'hA80, 0, 10, 0);
+    expect_result(model, "maximum below fixed rate", ResultBadArg, 3);
+    tcont_set(model, 6, 5, 0, SourceFixed, 0, 'hA80, 0, 11, 0);
+    expect_result(model, "first T-CONT", ResultOk, 4);
+    tcont_set(model, 6, 69, 0, SourceFixed, 0, rate(1), 0, 10, 0);
+    expect_result(model, "same slot", ResultSlotBusy, 5);
+    push(model, 6, OpTcontDel, 69);
+    expect_result(model, "delete another Alloc-ID", ResultNotFound, 6);
+    onu_set(model, 6, 0, 1, 1);
+    expect_result(model, "ONU", ResultOk, 7);
+    push(model, 6, OpParamSet, 3, 1);
+    expect_result(model, "parameter 3", ResultBadArg, 8);
+    push(model, 6, OpParamSet, 0, 0);
+    expect_result(model, "minimum grant 0", ResultBadArg, 9);
+    push(model, 6, OpParamSet, 1, 256);
+    expect_result(model, "poll interval 256", ResultBadArg, 10);
+    push(model, 6, OpParamSet, 2, 35001);
+    expect_result(model, "deadline 35001", ResultBadArg, 11);
+    push(model, 6, OpParamSet, 0, 8);
+    expect_result(model, "minimum grant 8", ResultOk, 12);
+    push(model, 6, OpProfileSet, 1, 6);
+    expect_result(model, "profile", ResultOk, 13);
+    expect_value("refused", model.counter(CounterCmdRefused), 9);
+    expect_value("op 0", model.op_valid(0), 0);
+    expect_value("op 8", model.op_valid(8), 1);
+    expect_value("op 9", model.op_valid(9), 0);
+
+    // A T-CONT set after the COMMIT waits for the commit phase and stays
+    // in shadow; the read behind it sees it there
+    push(model, 6, OpCommit);
+    tcont_set(model, 6, 6, 0, SourceFixed, 0, rate(3), 0, 3, 0);
+    push(model, 6, OpReadTcont, 6);
+    expect_result(model, "behind the COMMIT", ResultOk, 13);
+    expect_value("queued", model.queue_entries(), 3);
+    expect_value("commit queued", model.commit_queued(), 1);
+
+    // Map 8: 10 of 10.5 words at overhead 6. Minimum grant 8 is live.
+    model.strobe(7, OutcomeNone);
+    expect_result(model, "after the commit", ResultOk, 16);
+    expect_value("commit applied", model.commit_queued(), 0);
+    expect_maps(model, "commands map 8", '{record(5, 6, 10, 0, 0, 1)},
+                '{record(5, 6, 10, 0, 0, 1)});
+    expect_value("commands quantum 8", model.quantum(), 8);
+    model.read_result(read_back, found, done);
+    expect_value("read done", done, 1);
+    expect_value("read found", found, 1);
+    expect_value("read shadow", read_back[0], 6 | (1 << 27));
+    expect_value("read shadow fixed", read_back[1], rate(3));
+    expect_value("read shadow maximum", read_back[3], 3);
+    expect_value("read live", read_back[4], 0);
+
+    // Map 9: 0.5 + 10.5 = 11 words
+    model.strobe(8, OutcomeNormal);
+    expect_maps(model, "commands map 9", '{record(5, 6, 11, 0, 0, 1)},
+                '{record(5, 6, 11, 0, 0, 1)});
+
+    // Map 10: Alloc-ID 6 live, allocated after 5, so first in the burst
+    push(model, 8, OpCommit);
+    model.strobe(9, OutcomeNormal);
+    expect_maps(model, "commands map 10", '{record(6, 6, 3, 0, 0, 1), record(5, 9, 10, 0, 0, 1)},
+                '{record(6, 6, 3, 0, 0, 1), record(5, 9, 10, 0, 0, 1)});
+
+    // READ_ONU of ONU 0: active and profile 1 in both copies
+    push(model, 10, OpReadOnu, 0);
+    model.read_result(read_back, found, done);
+    expect_value("read ONU", read_back[0], 'h1 | (1 << 1) | (1 << 8) | (1 << 9));
+    push(model, 10, OpReadOnu, 16);
+    expect_result(model, "read ONU 16", ResultBadArg, 19);
+    push(model, 10, OpReadTcont, 7);
+    expect_result(model, "read absent T-CONT", ResultNotFound, 20);
+    expect_value("refused at the end", model.counter(CounterCmdRefused), 11);
+  endtask
+
+  // Traffic monitoring, probes and record drops, small configuration
+  task automatic monitor();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    onu_set(model, 199, 5, 0, 1);
+    tcont_set(model, 199, 40, 5, SourceMonitor, 0, 0, 0, 12, 1);
+    push(model, 199, OpParamSet, 1, 1);
+    push(model, 199, OpCommit);
+
+    // Map 201: poll age 0 + 1 reaches the interval 1, so a probe of
+    // min(16, 12) = 12 words
+    model.strobe(200, OutcomeNone);
+    expect_maps(model, "monitor map 201", '{record(40, 0, 12, 0, 0, 0)}, no_records);
+    expect_value("monitor probe", model.probe_words(40), 12);
+    expect_value("monitor probe demand", model.demand_for_invariant(40), 12);
+    model.status(201, 40, 201, 0, 0, 0, 12);
+
+    // Map 202: the record waits a frame, so another probe
+    model.strobe(201, OutcomeNormal);
+    expect_maps(model, "monitor map 202", '{record(40, 0, 12, 0, 0, 0)}, no_records);
+
+    // Map 203: age 1, g = h1 = 12, count 12 >= g, so demand
+    // 12 + max(6, 16) = 28. W = 1, Q = 4000, round 1 gives
+    // min(4000, 28, 12) = 12.
+    model.status(202, 40, 202, 1, 99, 0, 5);
+    model.strobe(202, OutcomeNormal);
+    expect_maps(model, "monitor map 203", '{record(40, 0, 12, 0, 0, 0)}, no_records);
+    expect_value("monitor surplus 203", model.surplus_words(40), 12);
+    expect_value("monitor demand 203", model.demand_for_invariant(40), 28);
+
+    // Map 204: the DBRu counts as not-report; count 5 below g = 12 makes
+    // the demand 5, granted whole though below the minimum grant
+    model.strobe(203, OutcomeNormal);
+    expect_maps(model, "monitor map 204", '{record(40, 0, 5, 0, 0, 0)}, no_records);
+    expect_value("monitor not report", model.counter(CounterDropNotReport), 1);
+
+    // Maps 205 and 206: a record aged 4 frames is late, one for an empty
+    // slot is unprovisioned, and one with a bad CRC counts twice. The
+    // demand of 5 stays.
+    model.status(203, 40, 200, 0, 0, 0, 3);
+    model.status(203, 41, 203, 0, 0, 0, 3);
+    model.status(203, 7, 203, 1, 10, 1, 3);
+    expect_value("monitor bad CRC", model.counter(CounterDropCrc), 1);
+    model.strobe(204, OutcomeNormal);
+    model.strobe(205, OutcomeNormal);
+    expect_maps(model, "monitor map 206", '{record(40, 0, 5, 0, 0, 0)}, no_records);
+    expect_value("monitor late", model.counter(CounterDropLate), 1);
+    expect_value("monitor unprovisioned", model.counter(CounterDropUnprov), 2);
+  endtask
+
+  // Weighted surplus with deficits, small configuration
+  task automatic weighted_surplus();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    onu_set(model, 299, 0, 0, 1);
+    tcont_set(model, 299, 1, 0, SourceReport, 0, 0, 0, 4000, 1);
+    tcont_set(model, 299, 2, 0, SourceReport, 0, 0, 0, 4000, 2);
+    tcont_set(model, 299, 3, 0, SourceReport, 0, 0, 0, 4000, 5);
+    push(model, 299, OpCommit);
+    model.strobe(299, OutcomeNone);
+    expect_maps(model, "weights map 300", no_records, no_records);
+    model.status(299, 1, 299, 1, 5000, 0, 1);
+    model.status(299, 2, 299, 1, 5000, 0, 1);
+    model.status(299, 3, 299, 1, 5000, 0, 1);
+
+    // Map 301: W = 8, Q = 500. Alloc-ID 1 gets 500 (R 3499), 2 gets 1000
+    // (R 2498), 3 wants 2500 and gets 2497 after its DBRu; R = 0 ends the
+    // round. Deficit of 3 is 3, resume pointer 4.
+    model.strobe(300, OutcomeNormal);
+    expect_maps(model, "weights map 301",
+                '{
+                    record(3, 0, 2498, 1, 0, 0),
+                    record(2, 2498, 1001, 1, 0, 0),
+                    record(1, 3499, 501, 1, 0, 0)
+                },
+                no_records);
+    expect_value("weights quantum 301", model.quantum(), 500);
+    expect_value("weights resume 301", model.resume_pointer(), 4);
+    begin
+      int unsigned read_back[10];
+      bit found;
+      model.read_tcont(3, read_back, found);
+      expect_value("weights deficit 301", read_back[9], 3);
+    end
+
+    // Map 302: demands 4500, 4000, 2503. The round starts at slot 4 and
+    // wraps. Alloc-ID 3 has allowance 3 + 2500 = 2503 and gets 2497 again,
+    // deficit 6.
+    model.strobe(301, OutcomeNormal);
+    expect_maps(model, "weights map 302",
+                '{
+                    record(3, 0, 2498, 1, 0, 0),
+                    record(2, 2498, 1001, 1, 0, 0),
+                    record(1, 3499, 501, 1, 0, 0)
+                },
+                no_records);
+    begin
+      int unsigned read_back[10];
+      bit found;
+      model.read_tcont(3, read_back, found);
+      expect_value("weights deficit 302", read_back[9], 6);
+      expect_value("weights demand 302", read_back[8] & 'hFFFF, 2503);
+    end
+  endtask
+
+  // A second surplus round, small configuration
+  task automatic second_round();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    onu_set(model, 9, 0, 0, 1);
+    tcont_set(model, 9, 1, 0, SourceReport, 0, 0, 0, 4000, 1);
+    tcont_set(model, 9, 2, 0, SourceReport, 0, 0, 0, 4000, 1);
+    push(model, 9, OpCommit);
+    model.strobe(9, OutcomeNone);
+    model.status(9, 1, 9, 1, 100, 0, 1);
+    model.status(9, 2, 9, 1, 5000, 0, 1);
+
+    // Map 11: W = 2, Q = 2000. Alloc-ID 1 takes its 100 (R 3899), 2 takes
+    // 2000 (R 1898) and stays in W. Round 2: W = 1, Q = 1898, Alloc-ID 2
+    // gets the rest.
+    model.strobe(10, OutcomeNormal);
+    expect_maps(model, "second round map 11",
+                '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
+    expect_value("second round quantum", model.quantum(), 2000);
+    expect_value("second round resume", model.resume_pointer(), 3);
+  endtask
+
+  // Surplus below the minimum grant is withheld, small configuration
+  task automatic minimum_grant();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    onu_set(model, 59, 0, 0, 1);
+    tcont_set(model, 59, 1, 0, SourceFixed, 0, rate(3989), 0, 3989, 0);
+    tcont_set(model, 59, 2, 0, SourceReport, 0, 0, 0, 1000, 1);
+    push(model, 59, OpCommit);
+    model.strobe(60, OutcomeNone);
+    expect_maps(model, "minimum grant map 61", '{record(1, 0, 3989, 0, 0, 0)},
+                '{record(1, 0, 3989, 0, 0, 0)});
+    model.status(60, 2, 60, 1, 100, 0, 1);
+
+    // Map 62: R = 11, W = 1, Q = 16. Alloc-ID 2 could have 10 words after
+    // its DBRu, below 16 and below its demand of 100, so none. It stays in
+    // W with R above 0, so all four rounds run and add 16 each: deficit 64.
+    model.strobe(61, OutcomeNormal);
+    expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
+                '{record(1, 0, 3989, 0, 0, 0)});
+    model.read_tcont(2, read_back, found);
+    expect_value("minimum grant deficit 62", read_back[9], 64);
+
+    // Map 63: the same, deficit 128
+    model.strobe(62, OutcomeNormal);
+    expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
+                '{record(1, 0, 3989, 0, 0, 0)});
+    model.read_tcont(2, read_back, found);
+    expect_value("minimum grant deficit 63", read_back[9], 128);
+
+    // Map 64: report age 2 with demand brings a poll, which leads the burst.
+    // Still only 10 words of room, so no surplus; deficit 192.
+    model.strobe(63, OutcomeNormal);
+    expect_maps(model, "minimum grant map 64",
+                '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
+                '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
+    model.read_tcont(2, read_back, found);
+    expect_value("minimum grant deficit 64", read_back[9], 192);
+  endtask
+
+  // Hints and PLOAMu requests across fallback maps, co build, small
+  // configuration
+  task automatic hints();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 1);
+
+    onu_set(model, 499, 0, 0, 1);
+    tcont_set(model, 499, 8, 0, SourceReport, 1, 0, rate(30), 500, 0);
+    tcont_set(model, 499, 9, 0, SourceReport, 0, 0, rate(30), 500, 0);
+    push(model, 499, OpCommit);
+
+    // Map 501: nothing to send
+    model.strobe(500, OutcomeNone);
+    expect_maps(model, "hints map 501", no_records, no_records);
+    model.hint(500, 8, 2, 200);
+    model.hint(500, 9, 2, 200);
+    model.hint(500, 8, 5, 10);
+    model.hint(500, 8, 1, 10);
+    expect_value("hints rejected", model.counter(CounterHintReject), 2);
+
+    // Map 502: the hint raises the demand of 8 to 200, assured 30. The
+    // hint for 9 is dropped because 9 is not hint-enabled.
+    model.strobe(501, OutcomeNormal);
+    expect_maps(model, "hints map 502", '{record(8, 0, 31, 1, 0, 0)}, no_records);
+    expect_value("hints dropped", model.counter(CounterHintDrop), 1);
+    expect_value("hints PLOAMu", model.ploam_req(501, 0), 0);
+
+    // Map 503: demand 200 - 30 = 170 with report age 3, so a poll in the
+    // fixed sweep opens the burst with PLOAMu at 12, then assured 30
+    model.strobe(502, OutcomeNormal);
+    expect_maps(model, "hints map 503", '{record(8, 12, 31, 1, 1, 0)},
+                '{record(8, 12, 1, 1, 1, 0)});
+
+    // Map 504 after the fallback map: the poll opened the burst in the
+    // fixed sweep, so the request is gone. h0 = 0, demand stays 170.
+    model.strobe(503, OutcomeFallback);
+    expect_maps(model, "hints map 504", '{record(8, 0, 31, 1, 0, 0)}, '{record(8, 0, 1, 1, 0, 0)});
+    expect_value("hints PLOAMu again", model.ploam_req(503, 0), 0);
+    model.hint(503, 8, 2, 90);
+
+    // Map 505: report age 5 clears the demand, then the hint sets it to
+    // 90. The burst opens in the assured sweep with PLOAMu.
+    model.strobe(504, OutcomeNormal);
+    expect_maps(model, "hints map 505", '{record(8, 12, 31, 1, 1, 0)}, no_records);
+    model.hint(504, 8, 2, 50);
+
+    // Map 506 after the fallback map 505, which did not carry that burst:
+    // the request is still pending and charged again
+    model.strobe(505, OutcomeFallback);
+    expect_maps(model, "hints map 506", '{record(8, 12, 31, 1, 1, 0)}, no_records);
+    expect_value("hints fallbacks", model.counter(CounterFallback), 2);
+  endtask
+
+  // Table limits, small configuration
+  task automatic tables();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    model.strobe(0, OutcomeNone);
+    for (int onu = 0; onu < 8; onu++)
+      expect_value($sformatf("PLOAMu ONU %0d", onu), model.ploam_req(0, onu), 0);
+    expect_value("PLOAMu table full", model.ploam_req(0, 8), 1);
+    expect_value("PLOAMu merged", model.ploam_req(0, 3), 0);
+    expect_value("PLOAMu ONU 16", model.ploam_req(0, 16), 1);
+    for (int window = 0; window < 4; window++)
+      expect_value($sformatf("quiet window %0d", window), model.quiet(0, 2, 1, 0),
+                   QuietStatusAccepted);
+    expect_value("quiet table full", model.quiet(0, 2, 1, 1), QuietStatusFull);
+
+    // Windows of frame 2 are held until strobe 2
+    model.strobe(1, OutcomeNormal);
+    expect_value("quiet still full", model.quiet(1, 2, 1, 0), QuietStatusFull);
+    model.strobe(2, OutcomeNormal);
+    expect_value("quiet free again", model.quiet(2, 2, 1, 0), QuietStatusAccepted);
+    expect_value("quiet rejects", model.counter(CounterQuietReject), 2);
+  endtask
+
+  // The invariant checker must flag broken maps
+  task automatic broken_maps();
+    model_fact_t facts[int];
+    int overhead[] = '{10, 0, 0, 0};
+    model_rec_t good[$];
+    model_rec_t broken[$];
+    int errors_before;
+    facts[1] = '{alloc_id: 1, onu: 0, report: 1, demand: 100, max_words: 200, guaranteed: 40};
+    facts[2] = '{alloc_id: 2, onu: 0, report: 0, demand: 30, max_words: 30, guaranteed: 30};
+    facts[3] = '{alloc_id: 3, onu: 1, report: 0, demand: 50, max_words: 50, guaranteed: 0};
+    good = '{record(1, 10, 41, 1, 0, 0), record(2, 51, 30, 0, 0, 0), record(3, 91, 50, 0, 0, 0)};
+    checks++;
+    if (!board.check_invariants(good, 200, 0, overhead, facts, 16, 0, 1, "good map")) failures++;
+
+    board.expect_failures = 1;
+    for (int variant = 0; variant < 9; variant++) begin
+      broken = good;
+      case (variant)
+        0: broken[2].grant = 101;
+        1: broken[1].start = 50;
+        2: broken[0].start = 5;
+        3: broken = '{good[0], good[2], good[1]};
+        4: broken[0].grant = 101;
+        5: broken[2].start = 85;
+        6: broken[1].dbru = 1;
+        7: broken[2].alloc_id = 4;
+        default: begin
+          broken[0].grant = 50;
+          broken[1].start = 60;
+          broken[2].start = 100;
+        end
+      endcase
+      errors_before = board.errors;
+      checks++;
+      if (board.check_invariants(
+              broken,
+              200,
+              0,
+              overhead,
+              facts,
+              16,
+              variant == 8,
+              1,
+              $sformatf(
+                  "broken map %0d", variant)
+          )) begin
+        failures++;
+        $error("broken map %0d passed the invariant checks", variant);
+      end
+    end
+    board.expect_failures = 0;
+    board.errors = 0;
+  endtask
+
+  initial begin
+    board = new();
+    checks = 0;
+    failures = 0;
+    report_tcont();
+    burst_order();
+    quiet_shortfall();
+    commands();
+    monitor();
+    weighted_surplus();
+    second_round();
+    minimum_grant();
+    hints();
+    tables();
+    broken_maps();
+    $display("%0d checks, %0d failed", checks, failures);
+    if (failures == 0 && board.errors == 0 && checks > 0) $display("PASS");
+    else $error("FAIL");
+    $finish;
+  end
+
+endmodule
