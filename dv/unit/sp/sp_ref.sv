@@ -1,0 +1,98 @@
+// Reference model of one surplus-round visit, written from the interface specification
+
+package sp_ref;
+
+  localparam longint unsigned DeficitMax = (64'd1 << 24) - 1;
+
+  typedef struct {
+    bit          probe;
+    bit          drr;
+    bit          alloc;
+    int unsigned data;
+    int unsigned deficit;
+    bit          joins;
+  } visit_t;
+
+  typedef struct {
+    bit          eligible;
+    bit          monitor;
+    int unsigned weight;
+    int unsigned demand;
+    int unsigned maximum;
+    int unsigned words;
+    bit          allocated;
+    int unsigned poll_age;
+    int unsigned deficit;
+  } slot_t;
+
+  // One visited slot: x = words, D = demand, M = maximum, w = weight
+  function automatic visit_t visit(input slot_t slot, input int unsigned quantum,
+                                   input int unsigned min_grant, input int unsigned poll_interval,
+                                   input bit first_round, input int unsigned room,
+                                   input int unsigned extras);
+    visit_t result;
+    longint unsigned allowance;
+    longint unsigned want;
+    longint unsigned grant;
+    longint signed left_demand;
+    longint signed left_max;
+
+    result = '{default: 0};
+    left_demand = longint'(slot.demand) - longint'(slot.words);
+    left_max = longint'(slot.maximum) - longint'(slot.words);
+
+    // A slot that is not eligible loses its deficit
+    if (!slot.eligible) begin
+      return result;
+    end
+
+    if (first_round && slot.monitor && slot.demand == 0 && !slot.allocated &&
+        slot.poll_age >= poll_interval) begin
+      result.probe = 1;
+      want = (min_grant < slot.maximum) ? min_grant : slot.maximum;
+      result.deficit = slot.deficit;
+      if (longint'(want) + longint'(extras) <= longint'(room)) begin
+        result.alloc = 1;
+        result.data  = int'(want);
+      end
+      return result;
+    end
+
+    if (slot.weight > 0 && left_demand > 0 && left_max > 0) begin
+      result.drr = 1;
+      allowance  = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
+      if (allowance > DeficitMax) allowance = DeficitMax;
+      want = allowance;
+      if (longint'(want) > left_demand) want = left_demand;
+      if (longint'(want) > left_max) want = left_max;
+      if (room < extras) begin
+        grant = 0;
+      end else begin
+        grant = (want < room - extras) ? want : room - extras;
+      end
+      if (grant < min_grant && longint'(grant) < left_demand && longint'(grant) < left_max) begin
+        grant = 0;
+      end
+      result.alloc = grant > 0;
+      result.data  = int'(grant);
+      if (longint'(grant) == left_demand || longint'(grant) == left_max) begin
+        result.deficit = 0;
+      end else begin
+        result.deficit = int'(allowance - grant);
+      end
+      result.joins = left_demand - longint'(grant) > 0 && left_max - longint'(grant) > 0;
+    end
+    return result;
+  endfunction
+
+  // Round quantum: G when W = 0, otherwise the larger of ceil(R / W) and G
+  function automatic int unsigned round_quantum(
+      input int unsigned room, input int unsigned weight_sum, input int unsigned min_grant);
+    longint unsigned share;
+    if (weight_sum == 0) return min_grant;
+    share = longint'(room) / longint'(weight_sum);
+    if (share * weight_sum < room) share++;
+    return (share > min_grant) ? int'(share) : min_grant;
+  endfunction
+
+endpackage

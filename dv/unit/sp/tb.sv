@@ -1,0 +1,766 @@
+// Unit test of the surplus rounds and their per-slot steps
+
+module tb;
+  import olv_pkg::*;
+  import sp_ref::*;
+
+  localparam int unsigned NumTcont = 16;
+  localparam int unsigned NumOnu = 4;
+  localparam int unsigned FrameWords = 4000;
+  localparam int unsigned MaxRounds = 4;
+  localparam int unsigned ArithCases = 100000;
+  localparam int unsigned RoundPasses = 3000;
+  localparam int unsigned PopulationPasses = 40;
+  localparam int unsigned FairFrames = 64;
+  localparam int unsigned StartTimeout = 40;
+  localparam int unsigned WordMax = (1 << WordW) - 1;
+  localparam int unsigned DeficitTop = (1 << DeficitW) - 1;
+
+  localparam olv_config_t TbConfig = '{
+      num_tcont: NumTcont,
+      num_onu: NumOnu,
+      frame_words: FrameWords,
+      num_profile: 4,
+      cmd_depth: 4,
+      hint_depth: 2,
+      quiet_depth: 4,
+      ploam_depth: 8,
+      max_rounds: MaxRounds,
+      build: BuildSr
+  };
+
+  typedef enum int unsigned {
+    PopMixed,
+    PopProbe,
+    PopOverload,
+    PopPlain
+  } population_e;
+
+  int unsigned                errors;
+  string                      test_name;
+
+  // Per-slot steps
+
+  tc_conf_t                   a_conf;
+  logic                       a_eligible;
+  tc_state_t                  a_state;
+  logic        [   WordW-1:0] a_quantum;
+  logic                       a_first;
+  sched_t                     a_sched;
+  sp_offer_t                  a_offer;
+  logic        [DeficitW-1:0] a_deficit;
+  room_t                      a_room;
+  sp_grant_t                  a_grant;
+
+  olv_sp_stage #(
+      .Config(TbConfig)
+  ) u_stage (
+      .conf       (a_conf),
+      .eligible   (a_eligible),
+      .state      (a_state),
+      .quantum    (a_quantum),
+      .first_round(a_first),
+      .sched      (a_sched),
+      .offer      (a_offer)
+  );
+
+  olv_sp_grant #(
+      .Config(TbConfig)
+  ) u_grant (
+      .offer    (a_offer),
+      .deficit  (a_deficit),
+      .room     (a_room),
+      .min_grant(a_sched.min_grant),
+      .grant    (a_grant)
+  );
+
+  // A word near a point of interest, or an edge, or anything
+  function automatic int unsigned pick_word(input int unsigned near);
+    longint signed value;
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1: return 1;
+      2: return WordMax;
+      3: return WordMax - 1;
+      4, 5: begin
+        value = longint'(near) + longint'($urandom_range(4)) - 2;
+        return (value < 0) ? 0 : (value > WordMax) ? WordMax : int'(value);
+      end
+      6: return $urandom_range(64);
+      default: return $urandom_range(WordMax);
+    endcase
+  endfunction
+
+  function automatic int unsigned pick_deficit();
+    case ($urandom_range(
+        7
+    ))
+      0: return 0;
+      1: return DeficitTop;
+      2: return DeficitTop - $urandom_range(70000);
+      3: return $urandom_range(500);
+      default: return $urandom_range(DeficitTop);
+    endcase
+  endfunction
+
+  // A demand or maximum placed around the words already granted
+  function automatic int unsigned beyond(input int unsigned words, input int unsigned minimum);
+    longint unsigned value;
+    case ($urandom_range(
+        11
+    ))
+      0: value = (words > 0) ? words - $urandom_range(1, words < 20 ? words : 20) : 0;
+      1: value = words;
+      2: value = longint'(words) + 1;
+      3: value = longint'(words) + minimum - 1;
+      4: value = longint'(words) + minimum;
+      5: value = longint'(words) + minimum + 1;
+      6: value = WordMax;
+      7, 8: value = longint'(words) + $urandom_range(100);
+      default: value = longint'(words) + $urandom_range(WordMax);
+    endcase
+    return (value > WordMax) ? WordMax : int'(value);
+  endfunction
+
+  task automatic arith_case(input int unsigned index, inout int unsigned hits[string]);
+    int unsigned minimum;
+    int unsigned room_words;
+    int unsigned extras;
+    slot_t slot;
+    visit_t expect_visit;
+
+    minimum = ($urandom_range(3) == 0) ? pick_word(16) : 16;
+    if (minimum == 0) minimum = 1;
+    a_sched.min_grant = WordW'(minimum);
+    a_sched.poll_interval = PollW'($urandom_range(1, 255));
+    a_sched.deadline = CycleW'(DeadlineDefault);
+
+    a_conf = '0;
+    a_conf.valid = $urandom_range(1) != 0;
+    a_conf.alloc_id = AllocW'($urandom);
+    a_conf.src = src_e'($urandom_range(2));
+    case ($urandom_range(
+        9
+    ))
+      0: a_conf.weight = '0;
+      1: a_conf.weight = '1;
+      2: a_conf.weight = WeightW'(1);
+      default: a_conf.weight = WeightW'($urandom_range(1, 255));
+    endcase
+    a_eligible = $urandom_range(9) != 0;
+
+    a_state = '0;
+    a_state.grant = WordW'(pick_word(minimum));
+    a_state.demand = WordW'(($urandom_range(5) == 0) ? 0 : beyond(a_state.grant, minimum));
+    a_conf.max_words = WordW'(beyond(a_state.grant, minimum));
+    a_state.alloc = $urandom_range(1) != 0;
+    a_state.poll_age = PollW'(($urandom_range(1) == 0) ?
+                              a_sched.poll_interval - 1 + $urandom_range(2) : $urandom_range(255));
+    a_state.deficit = DeficitW'(pick_deficit());
+    a_state.rpt_age = AgeW'($urandom);
+    a_state.hist0 = WordW'($urandom);
+    a_state.next = SlotW'($urandom);
+    a_deficit = a_state.deficit;
+
+    case ($urandom_range(
+        4
+    ))
+      0: a_quantum = WordW'(minimum);
+      1: a_quantum = WordW'(($urandom_range(1) != 0) ? WordMax : 1);
+      default: a_quantum = WordW'(pick_word(minimum));
+    endcase
+    a_first = $urandom_range(1) != 0;
+
+    // Lean towards idle monitor-sourced slots, which the rest rarely makes
+    if ($urandom_range(7) == 0) begin
+      a_first = 1'b1;
+      a_eligible = 1'b1;
+      a_conf.src = SrcMonitor;
+      a_state.demand = '0;
+      a_state.alloc = 1'b0;
+    end
+
+    room_words = pick_word(a_state.demand - a_state.grant);
+    extras = ($urandom_range(2) == 0) ?
+        0 : ($urandom_range(1) != 0) ? $urandom_range(60) : pick_word(room_words);
+    a_room.room_ok = room_words >= extras;
+    a_room.avail = a_room.room_ok ? WordW'(room_words - extras) : WordW'($urandom);
+
+    #1;
+
+    slot.eligible = a_eligible;
+    slot.monitor = a_conf.src == SrcMonitor;
+    slot.weight = a_conf.weight;
+    slot.demand = a_state.demand;
+    slot.maximum = a_conf.max_words;
+    slot.words = a_state.grant;
+    slot.allocated = a_state.alloc;
+    slot.poll_age = a_state.poll_age;
+    slot.deficit = a_state.deficit;
+    expect_visit =
+        visit(slot, a_quantum, minimum, a_sched.poll_interval, a_first, room_words, extras);
+
+    if (a_offer.probe !== expect_visit.probe || a_offer.eligible !== expect_visit.drr ||
+        a_grant.alloc !== expect_visit.alloc || a_grant.data !== WordW'(expect_visit.data) ||
+        a_grant.deficit !== DeficitW'(expect_visit.deficit) ||
+        a_grant.again !== expect_visit.joins) begin
+      errors++;
+      $error("case %0d: got probe %b drr %b alloc %b data %0d deficit %0d again %b, expected %p",
+             index, a_offer.probe, a_offer.eligible, a_grant.alloc, a_grant.data, a_grant.deficit,
+             a_grant.again, expect_visit);
+      $display("  eligible %b src %s w %0d D %0d x %0d M %0d alloc %b age %0d/%0d def %0d",
+               a_eligible, a_conf.src.name(), a_conf.weight, a_state.demand, a_state.grant,
+               a_conf.max_words, a_state.alloc, a_state.poll_age, a_sched.poll_interval,
+               a_state.deficit);
+      $display("  Q %0d G %0d first %b R %0d extras %0d", a_quantum, minimum, a_first, room_words,
+               extras);
+    end
+
+    // Kinds of case seen, so that a quiet run is not an empty one
+    if (expect_visit.probe) hits[expect_visit.alloc?"probe made" : "probe refused"]++;
+    if (expect_visit.drr) begin
+      if (longint'(slot.deficit) + longint'(slot.weight) * longint'(a_quantum) > DeficitTop)
+        hits["allowance saturated"]++;
+      if (!expect_visit.alloc) hits["drr no grant"]++;
+      if (expect_visit.alloc && expect_visit.data < minimum) hits["drr below minimum"]++;
+      if (expect_visit.alloc && expect_visit.deficit == 0) hits["drr exhausted"]++;
+      if (expect_visit.alloc && expect_visit.deficit != 0) hits["drr deficit kept"]++;
+      if (expect_visit.alloc && room_words - extras == expect_visit.data) hits["drr cut by room"]++;
+      if (!a_room.room_ok) hits["drr extras over room"]++;
+      if (expect_visit.joins) hits["drr joins"]++;
+    end
+    if (!expect_visit.probe && !expect_visit.drr) hits["idle"]++;
+  endtask
+
+  task automatic run_arith();
+    int unsigned hits[string];
+    for (int unsigned index = 0; index < ArithCases; index++) begin
+      arith_case(index, hits);
+    end
+    foreach (hits[kind]) $display("arith: %s %0d", kind, hits[kind]);
+    foreach (hits[kind]) begin
+      if (hits[kind] == 0) begin
+        errors++;
+        $error("arith: no case of kind %s", kind);
+      end
+    end
+    if (hits.num() < 11) begin
+      errors++;
+      $error("arith: only %0d kinds of case seen", hits.num());
+    end
+  endtask
+
+  // Round control
+
+  logic                    clk;
+  logic                    rst_n;
+  phase_e                  phase;
+  logic                    phase_start;
+  logic                    abandon;
+  sched_t                  sched;
+  logic                    sweep_done;
+  logic   [     WordW-1:0] room;
+  logic   [WeightSumW-1:0] weight_sum;
+  logic                    shortfall;
+  logic                    resume_valid;
+  logic   [     SlotW-1:0] resume_slot;
+  logic                    round_start;
+  logic   [           1:0] round;
+  logic   [     WordW-1:0] quantum;
+  logic   [     SlotW-1:0] first_slot;
+  logic                    done;
+  logic                    quantum_valid;
+  logic   [     WordW-1:0] quantum_first;
+
+  olv_sp #(
+      .Config(TbConfig)
+  ) u_sp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .phase_start  (phase_start),
+      .abandon      (abandon),
+      .sched        (sched),
+      .sweep_done   (sweep_done),
+      .room         (room),
+      .weight_sum   (weight_sum),
+      .shortfall    (shortfall),
+      .resume_valid (resume_valid),
+      .resume_slot  (resume_slot),
+      .round_start  (round_start),
+      .round        (round),
+      .quantum      (quantum),
+      .first_slot   (first_slot),
+      .done         (done),
+      .quantum_valid(quantum_valid),
+      .quantum_first(quantum_first)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Population and per-slot state of the behavioural sweep
+  bit          tc_valid           [   NumTcont];
+  bit          tc_monitor         [   NumTcont];
+  bit          tc_report          [   NumTcont];
+  int unsigned tc_onu             [   NumTcont];
+  int unsigned tc_weight          [   NumTcont];
+  int unsigned tc_max             [   NumTcont];
+  int unsigned tc_demand          [   NumTcont];
+  int unsigned tc_deficit         [   NumTcont];
+  int unsigned tc_poll_age        [   NumTcont];
+  int unsigned tc_words           [   NumTcont];
+  bit          tc_allocated       [   NumTcont];
+  int unsigned tc_surplus         [   NumTcont];
+  bit          onu_active         [     NumOnu];
+  int unsigned onu_overhead       [     NumOnu];
+  bit          onu_ploam          [     NumOnu];
+  bit          onu_open           [     NumOnu];
+
+  population_e population;
+  int unsigned min_grant;
+  int unsigned model_room;
+  int unsigned model_weight;
+  int unsigned model_pointer;
+  bit          model_shortfall;
+
+  // Events seen since the last clear
+  int unsigned seen_round_start;
+  int unsigned seen_done;
+  int unsigned seen_quantum;
+  int unsigned seen_quantum_first;
+  int unsigned seen_round;
+  int unsigned seen_quantum_value;
+  int unsigned pass_ticks;
+  int unsigned abandon_tick;
+  bit          aborted;
+  bit          pass_active;
+
+  int unsigned quantum_log        [          $];
+  int unsigned round_hist         [MaxRounds+1];
+  int unsigned skipped_passes;
+  int unsigned roomless_passes;
+  int unsigned aborted_passes;
+  int unsigned resume_moves;
+
+  // One cycle: inputs were set before the edge, outputs are looked at after it
+  task automatic tick();
+    @(negedge clk);
+    pass_ticks++;
+    if (round_start) begin
+      seen_round_start++;
+      seen_round = round;
+      seen_quantum_value = quantum;
+    end
+    if (done) seen_done++;
+    if (quantum_valid) begin
+      seen_quantum++;
+      seen_quantum_first = quantum_first;
+    end
+    if (first_slot !== SlotW'(model_pointer)) begin
+      errors++;
+      $error("resume pointer %0d, expected %0d", first_slot, model_pointer);
+    end
+    phase_start = 1'b0;
+    sweep_done = 1'b0;
+    resume_valid = 1'b0;
+    abandon = 1'b0;
+    if (pass_active && !aborted && seen_done == 0 && pass_ticks == abandon_tick) begin
+      abandon = 1'b1;
+      aborted = 1;
+    end
+  endtask
+
+  function automatic bit eligible(input int unsigned slot);
+    return tc_valid[slot] && onu_active[tc_onu[slot]];
+  endfunction
+
+  function automatic int unsigned extras_of(input int unsigned slot);
+    int unsigned onu = tc_onu[slot];
+    if (tc_allocated[slot]) return 0;
+    return (tc_report[slot] ? DbruWords : 0) +
+        (onu_open[onu] ? 0 : onu_overhead[onu] + (onu_ploam[onu] ? PloamWords : 0));
+  endfunction
+
+  // Charge one allocation to the room
+  function automatic void charge(input int unsigned slot, input int unsigned words);
+    model_room -= words + extras_of(slot);
+    tc_words[slot] += words;
+    tc_allocated[slot] = 1;
+    onu_open[tc_onu[slot]] = 1;
+    tc_poll_age[slot] = 0;
+  endfunction
+
+  function automatic void new_population(input population_e kind);
+    population = kind;
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      onu_active[onu]   = (kind == PopMixed) ? $urandom_range(5) != 0 : 1;
+      onu_overhead[onu] = (kind == PopPlain) ? 0 : $urandom_range(40);
+    end
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      tc_valid[slot] = (kind == PopMixed) ? $urandom_range(7) != 0 : 1;
+      tc_onu[slot] = $urandom_range(NumOnu - 1);
+      tc_monitor[slot] = (kind == PopProbe) ?
+          $urandom_range(1) != 0 : (kind == PopPlain) ? 1 : $urandom_range(2) == 0;
+      tc_report[slot] = !tc_monitor[slot];
+      case (kind)
+        PopMixed: tc_weight[slot] = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 255);
+        PopProbe: tc_weight[slot] = $urandom_range(0, 3);
+        default:  tc_weight[slot] = $urandom_range(1, 8);
+      endcase
+      tc_max[slot] = (kind == PopMixed || kind == PopProbe) ? pick_word(600) : WordMax;
+      tc_deficit[slot] = 0;
+      tc_poll_age[slot] = slot % 8;
+      tc_surplus[slot] = 0;
+    end
+    min_grant = (kind == PopMixed) ? $urandom_range(1, 200) : 16;
+    sched.min_grant = WordW'(min_grant);
+    sched.poll_interval = PollW'((kind == PopProbe) ? $urandom_range(1, 4) : 8);
+  endfunction
+
+  // Everything the sweeps before the surplus phase leave behind
+  function automatic void new_frame();
+    int unsigned prefix;
+    int unsigned words;
+
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      onu_open[onu]  = 0;
+      onu_ploam[onu] = (population == PopMixed) && $urandom_range(3) == 0;
+    end
+    case (population)
+      PopMixed: begin
+        case ($urandom_range(
+            19
+        ))
+          0: prefix = FrameWords;
+          1, 2: prefix = $urandom_range(FrameWords);
+          default: prefix = 0;
+        endcase
+      end
+      PopOverload: prefix = ($urandom_range(1) != 0) ? $urandom_range(FrameWords / 2) : 0;
+      default: prefix = 0;
+    endcase
+    model_room = FrameWords - prefix;
+    model_shortfall = (population == PopMixed) && $urandom_range(9) == 0;
+
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      tc_words[slot] = 0;
+      tc_allocated[slot] = 0;
+      if (tc_poll_age[slot] < 255) tc_poll_age[slot]++;
+      case (population)
+        PopMixed:
+        tc_demand[slot] = ($urandom_range(2) == 0) ?
+            0 : ($urandom_range(1) != 0) ? pick_word(300) : $urandom_range(3000);
+        PopProbe: tc_demand[slot] = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 400);
+        default: tc_demand[slot] = WordMax;
+      endcase
+      if (!eligible(slot)) begin
+        tc_deficit[slot] = 0;
+        continue;
+      end
+
+      // Fixed and assured grants
+      if (population != PopPlain && $urandom_range(3) == 0) begin
+        words = $urandom_range(tc_demand[slot] < tc_max[slot] ? tc_demand[slot] : tc_max[slot]);
+        if (words > 200) words = $urandom_range(200);
+        if (words + extras_of(slot) <= model_room) charge(slot, words);
+      end
+    end
+
+    model_weight = 0;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      if (eligible(
+              slot
+          ) && tc_weight[slot] > 0 && tc_demand[slot] > tc_words[slot] &&
+              tc_max[slot] > tc_words[slot]) begin
+        model_weight += tc_weight[slot];
+      end
+    end
+  endfunction
+
+  // One surplus round over the population, at one or two cycles per slot
+  task automatic sweep_round(input int unsigned round_quantum, input bit first_round);
+    int unsigned slot;
+    int unsigned extras;
+    int unsigned next_weight;
+    slot_t view;
+    visit_t result;
+
+    next_weight = 0;
+    weight_sum  = '0;
+    for (int unsigned step = 0; step < NumTcont; step++) begin
+      if (model_room == 0 || aborted) break;
+      slot = (int'(first_slot) + step) % NumTcont;
+      extras = extras_of(slot);
+      view.eligible = eligible(slot);
+      view.monitor = tc_monitor[slot];
+      view.weight = tc_weight[slot];
+      view.demand = tc_demand[slot];
+      view.maximum = tc_max[slot];
+      view.words = tc_words[slot];
+      view.allocated = tc_allocated[slot];
+      view.poll_age = tc_poll_age[slot];
+      view.deficit = tc_deficit[slot];
+      result = visit(view, round_quantum, min_grant, sched.poll_interval, first_round, model_room,
+                     extras);
+      if (result.alloc) begin
+        charge(slot, result.data);
+        if (result.drr) tc_surplus[slot] += result.data;
+      end
+      tc_deficit[slot] = result.deficit;
+      if (result.joins) next_weight += tc_weight[slot];
+      if (result.drr && result.alloc) begin
+        model_pointer = (slot + 1) % NumTcont;
+        resume_valid  = 1'b1;
+        resume_slot   = SlotW'(model_pointer);
+        resume_moves++;
+      end
+      room = WordW'(model_room);
+      weight_sum = WeightSumW'(next_weight);
+      repeat ($urandom_range(1, 2)) tick();
+    end
+    model_weight = next_weight;
+  endtask
+
+  // Wait until a pulse counter reaches a count
+  task automatic wait_for(ref int unsigned counter, input int unsigned target,
+                          input int unsigned limit, input string what);
+    for (int unsigned count = 0; count < limit && counter < target && !aborted; count++) tick();
+    if (counter < target && !aborted) begin
+      errors++;
+      $error("no %s within %0d cycles", what, limit);
+    end
+  endtask
+
+  task automatic surplus_pass(input bit may_abandon, output int unsigned first_quantum);
+    int unsigned rounds;
+    int unsigned expect_quantum;
+    bit more;
+
+    new_frame();
+    first_quantum = 0;
+    pass_ticks = 0;
+    aborted = 0;
+    abandon_tick = (may_abandon && $urandom_range(29) == 0) ? $urandom_range(1, 90) : 0;
+    seen_round_start = 0;
+    seen_done = 0;
+    seen_quantum = 0;
+
+    room = WordW'(model_room);
+    weight_sum = WeightSumW'(model_weight);
+    shortfall = model_shortfall;
+    phase = PhSurplus;
+    phase_start = 1'b1;
+    pass_active = 1;
+    tick();
+
+    rounds = 0;
+    if (model_shortfall || model_room == 0) begin
+      skipped_passes++;
+      if (model_room == 0) roomless_passes++;
+      wait_for(seen_done, 1, 3, "done of a skipped pass");
+      if (seen_quantum != 1 || seen_quantum_first != 0) begin
+        errors++;
+        $error("skipped pass reported %0d quanta, last %0d", seen_quantum, seen_quantum_first);
+      end
+    end else begin
+      more = 1;
+      while (more && !aborted) begin
+        expect_quantum = round_quantum(model_room, model_weight, min_grant);
+        wait_for(seen_round_start, rounds + 1, StartTimeout, "round start");
+        if (aborted) break;
+        if (seen_round != rounds || seen_quantum_value != expect_quantum) begin
+          errors++;
+          $error("round %0d started as round %0d with quantum %0d, expected %0d (R %0d W %0d)",
+                 rounds, seen_round, seen_quantum_value, expect_quantum, model_room, model_weight);
+        end
+        if (rounds == 0) begin
+          first_quantum = expect_quantum;
+          quantum_log.push_back(expect_quantum);
+          wait_for(seen_quantum, 1, 2, "round-1 quantum report");
+          if (seen_quantum_first != expect_quantum) begin
+            errors++;
+            $error("round-1 quantum reported as %0d, expected %0d", seen_quantum_first,
+                   expect_quantum);
+          end
+        end
+        sweep_round(expect_quantum, rounds == 0);
+        if (aborted) break;
+        rounds++;
+        repeat ($urandom_range(3)) tick();
+        room = WordW'(model_room);
+        weight_sum = WeightSumW'(model_weight);
+        sweep_done = 1'b1;
+        tick();
+        more = rounds < MaxRounds && model_weight > 0 && model_room > 0;
+      end
+      if (!aborted) wait_for(seen_done, 1, 3, "done");
+    end
+
+    // Nothing more once the pass has ended, or been abandoned
+    pass_active = 0;
+    phase = aborted ? PhIdle : PhPack;
+    repeat (aborted ? StartTimeout : 2) tick();
+    if (aborted) begin
+      aborted_passes++;
+      if (seen_done != 0) begin
+        errors++;
+        $error("done after abandon");
+      end
+    end else begin
+      round_hist[rounds]++;
+      if (seen_done != 1 || seen_round_start != rounds || seen_quantum != 1) begin
+        errors++;
+        $error("pass: %0d done, %0d round starts for %0d rounds, %0d quantum reports", seen_done,
+               seen_round_start, rounds, seen_quantum);
+      end
+    end
+  endtask
+
+  // The phases around a pass, which round control must ignore
+  task automatic other_phases();
+    phase_e phases[3] = '{PhDrain, PhFixed, PhAssured};
+    foreach (phases[index]) begin
+      phase = phases[index];
+      phase_start = 1'b1;
+      tick();
+      repeat ($urandom_range(2)) tick();
+      sweep_done = 1'b1;
+      tick();
+    end
+    if (seen_round_start != 0 || seen_done != 0) begin
+      errors++;
+      $error("round control answered outside the surplus phase");
+    end
+  endtask
+
+  task automatic run_rounds();
+    int unsigned first_quantum;
+    for (int unsigned pass = 0; pass < RoundPasses; pass++) begin
+      if (pass % PopulationPasses == 0) begin
+        new_population(population_e'((pass / PopulationPasses) % 4));
+      end
+      seen_round_start = 0;
+      seen_done = 0;
+      other_phases();
+      surplus_pass(1, first_quantum);
+    end
+    $display("rounds: passes %0d, skipped %0d (%0d with no room), abandoned %0d, resume moves %0d",
+             RoundPasses, skipped_passes, roomless_passes, aborted_passes, resume_moves);
+    foreach (round_hist[count])
+      $display("rounds: %0d rounds in %0d passes", count, round_hist[count]);
+    if (skipped_passes == 0 || roomless_passes == 0 || aborted_passes == 0 || resume_moves == 0 ||
+        round_hist[1] == 0 || round_hist[MaxRounds] == 0) begin
+      errors++;
+      $error("rounds: some kind of pass never ran");
+    end
+  endtask
+
+  // Surplus of every T-CONT over FairFrames frames against its weighted share
+  task automatic run_fairness(input population_e kind, input string label,
+                              output real worst_quanta);
+    int unsigned first_quantum;
+    int unsigned largest_quantum;
+    longint unsigned total;
+    longint unsigned weights;
+    real share;
+    real deviation;
+    real bound;
+    int unsigned worst_slot;
+    real worst_words;
+
+    new_population(kind);
+    largest_quantum = 0;
+    for (int unsigned frame = 0; frame < FairFrames; frame++) begin
+      surplus_pass(0, first_quantum);
+      if (first_quantum > largest_quantum) largest_quantum = first_quantum;
+    end
+
+    total   = 0;
+    weights = 0;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      total += tc_surplus[slot];
+      weights += tc_weight[slot];
+    end
+    worst_quanta = 0.0;
+    worst_words  = 0.0;
+    worst_slot   = 0;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      share = real'(total) * tc_weight[slot] / weights;
+      deviation = real'(tc_surplus[slot]) - share;
+      if (deviation < 0.0) deviation = -deviation;
+      bound = real'(tc_weight[slot]) * largest_quantum;
+      if (deviation / bound > worst_quanta) begin
+        worst_quanta = deviation / bound;
+        worst_words  = deviation;
+        worst_slot   = slot;
+      end
+    end
+    $display("fairness %s: %0d words of surplus in %0d frames, largest quantum %0d", label, total,
+             FairFrames, largest_quantum);
+    $display("fairness %s: worst deviation %0.1f words, %0.2f quanta, slot %0d weight %0d", label,
+             worst_words, worst_quanta, worst_slot, tc_weight[worst_slot]);
+  endtask
+
+  task automatic run_fair();
+    real worst[3];
+    run_fairness(PopOverload, "overheads", worst[0]);
+    run_fairness(PopPlain, "no overheads", worst[1]);
+    run_fairness(PopOverload, "overheads again", worst[2]);
+    foreach (worst[index]) begin
+      if (worst[index] > 1.0) begin
+        errors++;
+        $error("fairness: a T-CONT is %0.2f quanta from its weighted share", worst[index]);
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    errors = 0;
+    rst_n = 1'b0;
+    phase = PhIdle;
+    phase_start = 1'b0;
+    abandon = 1'b0;
+    sched = '{
+        min_grant: WordW'(MinGrantDefault),
+        poll_interval: PollW'(PollIntervalDefault),
+        deadline: CycleW'(DeadlineDefault)
+    };
+    sweep_done = 1'b0;
+    room = '0;
+    weight_sum = '0;
+    shortfall = 1'b0;
+    resume_valid = 1'b0;
+    resume_slot = '0;
+    model_pointer = 0;
+    pass_active = 0;
+    skipped_passes = 0;
+    roomless_passes = 0;
+    aborted_passes = 0;
+    resume_moves = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    tick();
+
+    if (test_name == "all" || test_name == "sp_arith") begin
+      run_arith();
+      run_rounds();
+    end
+    if (test_name == "all" || test_name == "sp_fair") begin
+      run_fair();
+    end
+
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

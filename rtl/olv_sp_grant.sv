@@ -1,0 +1,80 @@
+// Surplus grant of one slot once its extras and the room are known
+
+module olv_sp_grant
+  import olv_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    parameter olv_config_t Config = DefaultConfig
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  sp_offer_t                offer,
+    input  logic      [DeficitW-1:0] deficit,
+    input  room_t                    room,
+    input  logic      [   WordW-1:0] min_grant,
+    output sp_grant_t                grant
+);
+
+  logic             fits;
+  logic             want_small;
+  logic             avail_small;
+  logic [WordW-1:0] size;
+  logic             exhausted;
+
+  // Room check
+  assign fits = room.avail >= offer.want;
+
+  // Below the minimum grant and short of the remaining demand and maximum. The want never
+  // exceeds either remainder, so a grant cut to the room is short of both and only the
+  // minimum grant is compared on that path, which is the one that closes the room loop.
+  assign want_small = offer.want < min_grant && offer.want < offer.rem_demand &&
+      offer.want < offer.rem_max;
+  assign avail_small = room.avail < min_grant;
+
+  always_comb begin
+    size = '0;
+    if (room.room_ok) begin
+      if (fits) begin
+        size = want_small ? '0 : offer.want;
+      end else begin
+        size = avail_small ? '0 : room.avail;
+      end
+    end
+  end
+
+  assign exhausted = size == offer.rem_demand || size == offer.rem_max;
+
+  always_comb begin
+    grant = '0;
+    if (offer.probe) begin
+      grant.alloc = room.room_ok && fits;
+      grant.data = (room.room_ok && fits) ? offer.want : '0;
+      grant.deficit = deficit;
+    end else if (offer.eligible) begin
+      grant.alloc = size != '0;
+      grant.data = size;
+      grant.deficit = exhausted ? '0 : offer.allowance - DeficitW'(size);
+      grant.again = offer.rem_demand > size && offer.rem_max > size;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown({offer.eligible, offer.probe, grant.alloc})) begin
+      olv_sp_grant_exclusive_a : assert final (!(offer.eligible && offer.probe));
+      if (offer.eligible) begin
+        olv_sp_grant_room_a :
+        assert final (grant.data == '0 || (room.room_ok && grant.data <= room.avail));
+        olv_sp_grant_minimum_a :
+        assert final (grant.data == '0 || grant.data >= min_grant || grant.data == offer.rem_demand
+            || grant.data == offer.rem_max);
+        olv_sp_grant_want_a : assert final (grant.data <= offer.want);
+      end
+      if (!offer.eligible && !offer.probe) begin
+        olv_sp_grant_idle_a : assert final (grant == '0);
+      end
+    end
+  end
+`endif
+
+endmodule
