@@ -652,25 +652,35 @@ Surplus rounds
 ~~~~~~~~~~~~~~
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
-Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 ended with W above 0 and R above
-0. For each round, with R and W at its start and the minimum grant G:
+Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 visited all its slots and ended
+with W above 0 and R above 0. For each round, with R and W at its start and the minimum grant G:
 
 * the quantum Q is G when W = 0, and otherwise the larger of ceil(R / W) and G,
-* the round visits the slots starting at the resume pointer P and wrapping, N slots, and ends
-  early the moment R reaches 0.
+* the round visits the slots starting at the resume pointer P and wrapping, N slots.
 
 For each visited eligible slot, with its data words so far x, demand D and maximum M:
 
-* Probe (round 1 only): a monitor-sourced slot with demand 0, no allocation yet in this map and a
-  poll age at least the poll interval is offered a probe of min(G, M) data words, made when its
-  cost fits in R. A probe does not change the deficit or the resume pointer.
+* Probe (round 1 only): a monitor-sourced slot with demand 0, a maximum above 0, no allocation
+  yet in this map and a poll age at least the poll interval is offered a probe of min(G, M) data
+  words, made when its cost fits in R. A probe does not change the deficit or the resume pointer.
 * Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
-  w times Q (saturating at 2^24 - 1), the want is min(A, D - x, M - x), and the grant g is 0 when
-  R is below the extras and otherwise min(want, R - extras). If g is below G and below both
-  D - x and M - x, it becomes 0. A grant above 0 is an allocation, and P becomes the slot after
-  this one. The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise. The slot
-  joins W of the next round when D - x - g and M - x - g are both above 0.
+  w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x).
+
+  * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
+    becomes the slot after this one.
+  * Otherwise the slot is cut: g is 0 when R is below the extras and min(want, R - extras)
+    otherwise, and it becomes 0 if it is below G and below both D - x and M - x. A grant above 0
+    is an allocation. P becomes this slot, and the surplus rounds end here: no further slot is
+    visited and no further round runs.
+
+  The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise. The slot joins W of
+  the next round when D - x - g and M - x - g are both above 0.
 * Otherwise the deficit becomes 0.
+
+The surplus rounds also end the moment R reaches 0. Ending at the first cut slot, and resuming
+there in the next frame, is what keeps every T-CONT within one quantum of its weighted share: the
+slot that the room cut is served first next time, and no slot gathers allowance in a round that
+has no room left for it.
 
 A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset and
 carries over between rounds and frames. The round-1 quantum is shown in QUANTUM.

@@ -309,6 +309,7 @@ package olv_pkg;
     logic [WordW-1:0]    data;
     logic [DeficitW-1:0] deficit;
     logic                again;
+    logic                cut;
   } sp_grant_t;
 
   // Error and event pulses counted by the configuration unit

@@ -54,6 +54,7 @@ module olv_sp_grant
       grant.data = size;
       grant.deficit = exhausted ? '0 : offer.allowance - DeficitW'(size);
       grant.again = offer.rem_demand > size && offer.rem_max > size;
+      grant.cut = !(room.room_ok && fits);
     end
   end
 
@@ -69,6 +70,7 @@ module olv_sp_grant
         assert final (grant.data == '0 || grant.data >= min_grant || grant.data == offer.rem_demand
             || grant.data == offer.rem_max);
         olv_sp_grant_want_a : assert final (grant.data <= offer.want);
+        olv_sp_grant_whole_a : assert final (grant.cut || grant.data == offer.want);
       end
       if (!offer.eligible && !offer.probe) begin
         olv_sp_grant_idle_a : assert final (grant == '0);
