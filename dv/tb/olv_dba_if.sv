@@ -2,9 +2,7 @@
 
 interface olv_dba_if
   import olv_pkg::*;
-#(
-    parameter bit Co = 1'b0
-) (
+(
     input logic clk
 );
 
@@ -141,11 +139,11 @@ interface olv_dba_if
   ))
   else $error("hint changed while it waited for hint_ready");
 
-  if (!Co) begin : g_sr
-    a_hint_ready_low :
-    assert property (@(posedge clk) disable iff (!rst_n) !hint_ready)
-    else $error("hint_ready high in the sr build");
-  end
+`ifndef OLV_BUILD_CO
+  a_hint_ready_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !hint_ready)
+  else $error("hint_ready high in the sr build");
+`endif
 
   // APB
   a_apb_access :

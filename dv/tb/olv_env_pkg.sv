@@ -456,6 +456,7 @@ package olv_env_pkg;
     longint now = 0;
     bit in_reset = 1;
     longint release_cycle = -1;
+    longint init_busy_cycle = -1;
     bit init_known = 0;
     bit running = 0;
     int block_frame = 0;
@@ -1243,6 +1244,7 @@ package olv_env_pkg;
       started = now;
       do begin
         read(RegStatus, status);
+        if (!status[StatusInitDone]) init_busy_cycle = now;
         if (now - started > 4 * cfg.num_tcont + 200) begin
           error("STATUS never shows initialization done");
           break;

@@ -33,7 +33,7 @@ module tb;
 
   always #1 clk = ~clk;
 
-  olv_dba_if #(.Co(Co)) dut_if (.clk(clk));
+  olv_dba_if dut_if (.clk(clk));
 
   olv_dba #(
       .Config(TbConfig)

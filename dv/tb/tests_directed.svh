@@ -35,7 +35,7 @@ endfunction
 
 // Index in env.maps of the first map built with a commit pushed now
 function automatic int first_map_after_commit();
-  return env.maps.size() + 1;
+  return env.maps.size() + (env.open_map != null);
 endfunction
 
 // Whole words of a rate with 8 fraction bits accrued over passes first to last-1
@@ -45,6 +45,19 @@ endfunction
 
 task automatic wait_offset(int offset);
   while (env.now - env.last_strobe_cycle != offset) @(negedge env.vif.clk);
+endtask
+
+// Until a record of the Alloc-ID has been taken in the current frame, with room left in it
+task automatic wait_status_this_frame(int alloc_id, int room);
+  forever begin
+    if (env.status_frame.exists(
+            alloc_id
+        ) && env.status_frame[alloc_id] == env.current_frame() &&
+            env.downstream.next_strobe - env.now > room) begin
+      break;
+    end
+    @(negedge env.vif.clk);
+  end
 endtask
 
 // One report-sourced T-CONT, end to end
@@ -606,11 +619,8 @@ task automatic test_deprov_same_frame();
   wait_offset(2);
   frame = env.current_frame();
   env.tcont_del(71);
-  while (!(env.status_frame.exists(
-      70
-  ) && env.status_frame[70] == frame)) begin
-    @(negedge env.vif.clk);
-  end
+  wait_status_this_frame(70, 100);
+  env.check(env.current_frame() == frame, "T-CONT 70 sent no record in the frame");
   env.tcont_del(70);
   env.commit();
   wait_offset(env.cfg.frame_words - 20);
@@ -619,13 +629,7 @@ task automatic test_deprov_same_frame();
   env.run_frames(3);
 
   // A new Alloc-ID in a slot whose former owner reports in the same frame
-  wait_offset(2);
-  frame = env.current_frame();
-  while (!(env.status_frame.exists(
-      72
-  ) && env.status_frame[72] == frame)) begin
-    @(negedge env.vif.clk);
-  end
+  wait_status_this_frame(72, 100);
   env.tcont_del(72);
   env.tcont_set(72 + env.cfg.num_tcont, 2, SourceReport, 0, 20 << 8, 500, 1);
   env.traffic(72 + env.cfg.num_tcont, TrafficConstant, 50);
@@ -793,8 +797,8 @@ endtask
 task automatic test_reset_first_cycle();
   olv_apb_item item;
   longint released;
-  int qw_ready_high_in_init = 0;
-  int hint_ready_high_in_init = 0;
+  longint qw_ready_first;
+  longint hint_ready_first;
   env.start();
   provision_mixed(10);
   env.run_frames(3);
@@ -819,12 +823,14 @@ task automatic test_reset_first_cycle();
     if (env.cfg.co) env.hint(5, 2, 100);
 
     // Until the sweep ends, nothing is taken on the quiet and hint ports
+    qw_ready_first   = -1;
+    hint_ready_first = -1;
     fork
       begin
         while (!env.init_known) begin
-          @(posedge env.vif.clk);
-          if (env.vif.qw_ready === 1'b1 && env.init_known == 0) qw_ready_high_in_init++;
-          if (env.vif.hint_ready === 1'b1 && env.init_known == 0) hint_ready_high_in_init++;
+          @(negedge env.vif.clk);
+          if (env.vif.qw_ready === 1'b1 && qw_ready_first < 0) qw_ready_first = env.now + 1;
+          if (env.vif.hint_ready === 1'b1 && hint_ready_first < 0) hint_ready_first = env.now + 1;
         end
       end
     join_none
@@ -835,8 +841,15 @@ task automatic test_reset_first_cycle();
     env.wait_init();
     env.wait_quiet_port();
     env.wait_hints();
-    env.check(qw_ready_high_in_init <= 2 && hint_ready_high_in_init <= 2,
-              "qw_ready or hint_ready high during the initialization sweep");
+    env.check(
+        qw_ready_first > env.init_busy_cycle &&
+              (hint_ready_first > env.init_busy_cycle || hint_ready_first < 0),
+        $sformatf(
+        "qw_ready high in cycle %0d and hint_ready in cycle %0d, sweep still busy in cycle %0d",
+        qw_ready_first,
+        hint_ready_first,
+        env.init_busy_cycle
+        ));
     env.check_counters();
     provision_mixed(10);
     env.run_frames(4);
