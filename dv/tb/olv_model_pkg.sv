@@ -1,5 +1,6 @@
 // Transaction-level reference model of the bandwidth allocator
 package olv_model_pkg;
+  import olv_regs_pkg::*;
 
   typedef struct {
     int alloc_id;
@@ -20,52 +21,15 @@ package olv_model_pkg;
     int guaranteed;
   } model_fact_t;
 
-  // Sources
-  localparam int SourceFixed = 0;
-  localparam int SourceReport = 1;
-  localparam int SourceMonitor = 2;
-
-  // Command ops
-  localparam int OpTcontSet = 1;
-  localparam int OpTcontDel = 2;
-  localparam int OpOnuSet = 3;
-  localparam int OpProfileSet = 4;
-  localparam int OpParamSet = 5;
-  localparam int OpCommit = 6;
-  localparam int OpReadTcont = 7;
-  localparam int OpReadOnu = 8;
-
-  // Command results
-  localparam int ResultOk = 0;
-  localparam int ResultSlotBusy = 1;
-  localparam int ResultNotFound = 2;
-  localparam int ResultBadArg = 3;
+  // Facts of the latest pass of the model, for the scoreboard's invariant
+  // checks, and whether they are exact
+  model_fact_t latest_facts[int];
+  bit latest_facts_exact;
 
   // Map outcomes
   localparam int OutcomeNone = 0;
   localparam int OutcomeNormal = 1;
   localparam int OutcomeFallback = 2;
-
-  // Quiet-request answers
-  localparam int QuietStatusAccepted = 0;
-  localparam int QuietStatusTooLate = 1;
-  localparam int QuietStatusFull = 2;
-  localparam int QuietStatusMalformed = 3;
-
-  // Event counters, in bit order
-  localparam int CounterDropCrc = 0;
-  localparam int CounterDropUnprov = 1;
-  localparam int CounterDropNotReport = 2;
-  localparam int CounterDropLate = 3;
-  localparam int CounterHintReject = 4;
-  localparam int CounterHintDrop = 5;
-  localparam int CounterQuietReject = 6;
-  localparam int CounterShortfall = 7;
-  localparam int CounterDeadlineMiss = 8;
-  localparam int CounterFallback = 9;
-  localparam int CounterMapLost = 10;
-  localparam int CounterCmdRefused = 11;
-  localparam int NumCounters = 12;
 
   // Limits and fixed sizes
   localparam int WordLimit = 65535;
@@ -75,13 +39,7 @@ package olv_model_pkg;
   localparam int ReportAgeLimit = 7;
   localparam int PollAgeLimit = 255;
   localparam int PloamOverheadWords = 12;
-  localparam int ReadWords = 10;
   localparam int HintStores = 4;
-
-  // Reset values of the scheduler parameters
-  localparam int MinGrantReset = 16;
-  localparam int PollIntervalReset = 8;
-  localparam int DeadlineReset = 34000;
 
   typedef struct {
     bit valid;
@@ -214,7 +172,7 @@ package olv_model_pkg;
     int counters[NumCounters];
     int last_result;
     int executed;
-    int unsigned read_data[ReadWords];
+    int unsigned read_data[NumRdData];
     bit read_found;
     bit read_done;
     int resume;
@@ -383,7 +341,7 @@ package olv_model_pkg;
     function void finish_command(int result);
       last_result = result;
       executed = (executed + 1) % 256;
-      if (result != ResultOk) count(CounterCmdRefused);
+      if (result != ResultOk) count(CntCmdRefused);
     endfunction
 
     function void execute(model_command_t command);
@@ -550,7 +508,7 @@ package olv_model_pkg;
       model_status_t record;
       if (!started) return;
       if (crc_fail) begin
-        count(CounterDropCrc);
+        count(CntDropCrc);
         dbru = 0;
       end
       record.valid = 1;
@@ -567,12 +525,12 @@ package olv_model_pkg;
     function int quiet(int frame, int offset, int words, bit apb);
       model_quiet_t window;
       int answer;
-      if (offset < 2) answer = QuietStatusTooLate;
-      else if (words == 0) answer = QuietStatusMalformed;
-      else if (quiet_windows.size() >= quiet_depth) answer = QuietStatusFull;
-      else answer = QuietStatusAccepted;
-      if (answer != QuietStatusAccepted) begin
-        count(CounterQuietReject);
+      if (offset < 2) answer = QuietTooLate;
+      else if (words == 0) answer = QuietMalformed;
+      else if (quiet_windows.size() >= quiet_depth) answer = QuietTableFull;
+      else answer = QuietAccepted;
+      if (answer != QuietAccepted) begin
+        count(CntQuietReject);
         return answer;
       end
       window.first  = (frame + offset) & FrameMask;
@@ -633,7 +591,7 @@ package olv_model_pkg;
       int target;
       if (!co) return;
       if (offset < 2 || offset > 4) begin
-        count(CounterHintReject);
+        count(CntHintReject);
         return;
       end
       target = (frame + offset) & FrameMask;
@@ -653,11 +611,11 @@ package olv_model_pkg;
       // Outcome of the map that just ended
       if (pass_ran) begin
         if (outcome == OutcomeFallback) begin
-          count(CounterDeadlineMiss);
-          count(CounterFallback);
+          count(CntDeadlineMiss);
+          count(CntFallback);
         end else if (outcome == OutcomeNone) begin
-          if (pass_deadline < frame_words) count(CounterDeadlineMiss);
-          count(CounterMapLost);
+          if (pass_deadline < frame_words) count(CntDeadlineMiss);
+          count(CntMapLost);
           unpredictable_passes = 3;
         end
       end
@@ -716,6 +674,8 @@ package olv_model_pkg;
       slot_state[slot].guaranteed = slot_state[slot].grant;
       surplus_rounds();
       pack();
+      map_facts(latest_facts);
+      latest_facts_exact = predictable;
     endfunction
 
     // Charging
@@ -773,10 +733,10 @@ package olv_model_pkg;
       if (status_store[slot][store].valid) begin
         model_status_t record = status_store[slot][store];
         status_store[slot][store].valid = 0;
-        if (!conf.valid || conf.alloc_id != record.alloc_id) count(CounterDropUnprov);
+        if (!conf.valid || conf.alloc_id != record.alloc_id) count(CntDropUnprov);
         else begin
           int age = (frame - record.frame) & 'hFF;
-          if (age != 1 && age != 2) count(CounterDropLate);
+          if (age != 1 && age != 2) count(CntDropLate);
           else begin
             case (conf.source)
               SourceReport: begin
@@ -791,7 +751,7 @@ package olv_model_pkg;
               SourceMonitor: begin
                 int sent_then = (age == 1) ? slot_state[slot].history[1] :
                     slot_state[slot].history[2];
-                if (record.dbru) count(CounterDropNotReport);
+                if (record.dbru) count(CntDropNotReport);
                 if (sent_then > 0) begin
                   if (record.words >= sent_then)
                     slot_state[slot].demand = saturate_word(
@@ -803,7 +763,7 @@ package olv_model_pkg;
                 end
               end
               default: begin
-                if (record.dbru) count(CounterDropNotReport);
+                if (record.dbru) count(CntDropNotReport);
               end
             endcase
           end
@@ -845,7 +805,7 @@ package olv_model_pkg;
               slot_state[slot].grant_fixed = words;
             end else begin
               pass_shortfall = 1;
-              count(CounterShortfall);
+              count(CntShortfall);
             end
           end else if (conf.source == SourceReport &&
                        (slot_state[slot].poll_age >= live_param.poll_interval ||
@@ -873,7 +833,7 @@ package olv_model_pkg;
                   slot
               ) && conf.hint_enable && conf.alloc_id == stored.alloc_id)
             slot_state[slot].demand = max2(slot_state[slot].demand, stored.words);
-          else count(CounterHintDrop);
+          else count(CntHintDrop);
         end
 
         if (eligible(slot)) begin
@@ -893,7 +853,7 @@ package olv_model_pkg;
             if (words > 0) allocate(slot, words, extras, 0);
             if (words < want) begin
               pass_shortfall = 1;
-              count(CounterShortfall);
+              count(CntShortfall);
             end
           end
           granted = slot_state[slot].grant;

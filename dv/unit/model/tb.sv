@@ -1,5 +1,6 @@
 // Directed scenarios for the reference model, expected values worked out by hand
 module tb;
+  import olv_regs_pkg::*;
   import olv_model_pkg::*;
   import olv_scoreboard_pkg::*;
 
@@ -10,7 +11,6 @@ module tb;
   localparam int SmallOnus = 16;
   localparam int SmallFrame = 4000;
 
-  olv_scoreboard board;
   model_rec_t no_records[$];
   int checks;
   int failures;
@@ -27,12 +27,14 @@ module tb;
     return result;
   endfunction
 
+  function automatic void fail(string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
   function automatic void expect_value(string label, int seen, int expected);
     checks++;
-    if (seen != expected) begin
-      failures++;
-      $error("%s: expected %0d, seen %0d", label, expected, seen);
-    end
+    if (seen != expected) fail($sformatf("%s: expected %0d, seen %0d", label, expected, seen));
   endfunction
 
   // Both maps of the latest pass, then the invariants on the normal one
@@ -40,12 +42,13 @@ module tb;
                                       model_rec_t fallback[$]);
     model_fact_t facts[int];
     int overhead[];
-    checks++;
-    if (!board.compare(normal, model.normal_map, {label, " normal"})) failures++;
-    if (!board.compare(fallback, model.fallback_map, {label, " fallback"})) failures++;
+    checks += 3;
+    if (!compare(normal, model.normal_map, {label, " normal"})) fail({label, " normal map"});
+    if (!compare(fallback, model.fallback_map, {label, " fallback"}))
+      fail({label, " fallback map"});
     model.map_facts(facts);
     model.overheads(overhead);
-    if (!board.check_invariants(
+    if (!check_map(
             model.normal_map,
             model.frame_words,
             model.quiet_prefix(),
@@ -56,7 +59,7 @@ module tb;
             1,
             label
         ))
-      failures++;
+      fail({label, " invariants"});
   endfunction
 
   function automatic void push(olv_model model, int frame, int op, int unsigned arg0 = 0,
@@ -139,8 +142,8 @@ module tb;
     model.strobe(103, OutcomeFallback);
     expect_maps(model, "report map 104", '{record(1029, 30, 421, 1, 0, 1)},
                 '{record(1029, 30, 41, 1, 0, 1)});
-    expect_value("report deadline misses", model.counter(CounterDeadlineMiss), 1);
-    expect_value("report fallbacks", model.counter(CounterFallback), 1);
+    expect_value("report deadline misses", model.counter(CntDeadlineMiss), 1);
+    expect_value("report fallbacks", model.counter(CntFallback), 1);
 
     // Demand 420 and 420 data words granted, no deficit
     model.read_tcont(1029, read_back, found);
@@ -232,10 +235,10 @@ module tb;
 
     // Requests in frame 40: a window of 3,950 words over frame 42, then
     // one too late and one malformed
-    expect_value("quiet accepted", model.quiet(40, 2, 3950, 0), QuietStatusAccepted);
-    expect_value("quiet too late", model.quiet(40, 1, 10, 0), QuietStatusTooLate);
-    expect_value("quiet malformed", model.quiet(40, 3, 0, 1), QuietStatusMalformed);
-    expect_value("quiet rejects", model.counter(CounterQuietReject), 2);
+    expect_value("quiet accepted", model.quiet(40, 2, 3950, 0), QuietAccepted);
+    expect_value("quiet too late", model.quiet(40, 1, 10, 0), QuietTooLate);
+    expect_value("quiet malformed", model.quiet(40, 3, 0, 1), QuietMalformed);
+    expect_value("quiet rejects", model.counter(CntQuietReject), 2);
     model.status(40, 21, 40, 1, 200, 0, 1);
 
     // Map 42: R = 50. The fixed 100 (cost 104) is refused. Alloc-ID 21 has
@@ -243,7 +246,7 @@ module tb;
     // 1 + 4, and gets 45. Two shortfalls, no surplus round.
     model.strobe(41, OutcomeNormal);
     expect_maps(model, "quiet map 42", '{record(21, 3954, 46, 1, 0, 0)}, no_records);
-    expect_value("quiet shortfalls", model.counter(CounterShortfall), 2);
+    expect_value("quiet shortfalls", model.counter(CntShortfall), 2);
     expect_value("quiet shortfall flag", model.shortfall(), 1);
     expect_value("quiet quantum 42", model.quantum(), 0);
     expect_value("quiet prefix 42", model.quiet_prefix(), 3950);
@@ -292,7 +295,7 @@ module tb;
     expect_result(model, "minimum grant 8", ResultOk, 12);
     push(model, 6, OpProfileSet, 1, 6);
     expect_result(model, "profile", ResultOk, 13);
-    expect_value("refused", model.counter(CounterCmdRefused), 9);
+    expect_value("refused", model.counter(CntCmdRefused), 9);
     expect_value("op 0", model.op_valid(0), 0);
     expect_value("op 8", model.op_valid(8), 1);
     expect_value("op 9", model.op_valid(9), 0);
@@ -340,7 +343,7 @@ module tb;
     expect_result(model, "read ONU 16", ResultBadArg, 19);
     push(model, 10, OpReadTcont, 7);
     expect_result(model, "read absent T-CONT", ResultNotFound, 20);
-    expect_value("refused at the end", model.counter(CounterCmdRefused), 11);
+    expect_value("refused at the end", model.counter(CntCmdRefused), 11);
   endtask
 
   // Traffic monitoring, probes and record drops, small configuration
@@ -377,7 +380,7 @@ module tb;
     // the demand 5, granted whole though below the minimum grant
     model.strobe(203, OutcomeNormal);
     expect_maps(model, "monitor map 204", '{record(40, 0, 5, 0, 0, 0)}, no_records);
-    expect_value("monitor not report", model.counter(CounterDropNotReport), 1);
+    expect_value("monitor not report", model.counter(CntDropNotReport), 1);
 
     // Maps 205 and 206: a record aged 4 frames is late, one for an empty
     // slot is unprovisioned, and one with a bad CRC counts twice. The
@@ -385,12 +388,12 @@ module tb;
     model.status(203, 40, 200, 0, 0, 0, 3);
     model.status(203, 41, 203, 0, 0, 0, 3);
     model.status(203, 7, 203, 1, 10, 1, 3);
-    expect_value("monitor bad CRC", model.counter(CounterDropCrc), 1);
+    expect_value("monitor bad CRC", model.counter(CntDropCrc), 1);
     model.strobe(204, OutcomeNormal);
     model.strobe(205, OutcomeNormal);
     expect_maps(model, "monitor map 206", '{record(40, 0, 5, 0, 0, 0)}, no_records);
-    expect_value("monitor late", model.counter(CounterDropLate), 1);
-    expect_value("monitor unprovisioned", model.counter(CounterDropUnprov), 2);
+    expect_value("monitor late", model.counter(CntDropLate), 1);
+    expect_value("monitor unprovisioned", model.counter(CntDropUnprov), 2);
   endtask
 
   // Weighted surplus with deficits, small configuration
@@ -528,13 +531,13 @@ module tb;
     model.hint(500, 9, 2, 200);
     model.hint(500, 8, 5, 10);
     model.hint(500, 8, 1, 10);
-    expect_value("hints rejected", model.counter(CounterHintReject), 2);
+    expect_value("hints rejected", model.counter(CntHintReject), 2);
 
     // Map 502: the hint raises the demand of 8 to 200, assured 30. The
     // hint for 9 is dropped because 9 is not hint-enabled.
     model.strobe(501, OutcomeNormal);
     expect_maps(model, "hints map 502", '{record(8, 0, 31, 1, 0, 0)}, no_records);
-    expect_value("hints dropped", model.counter(CounterHintDrop), 1);
+    expect_value("hints dropped", model.counter(CntHintDrop), 1);
     expect_value("hints PLOAMu", model.ploam_req(501, 0), 0);
 
     // Map 503: demand 200 - 30 = 170 with report age 3, so a poll in the
@@ -560,7 +563,7 @@ module tb;
     // the request is still pending and charged again
     model.strobe(505, OutcomeFallback);
     expect_maps(model, "hints map 506", '{record(8, 12, 31, 1, 1, 0)}, no_records);
-    expect_value("hints fallbacks", model.counter(CounterFallback), 2);
+    expect_value("hints fallbacks", model.counter(CntFallback), 2);
   endtask
 
   // Table limits, small configuration
@@ -573,33 +576,32 @@ module tb;
     expect_value("PLOAMu merged", model.ploam_req(0, 3), 0);
     expect_value("PLOAMu ONU 16", model.ploam_req(0, 16), 1);
     for (int window = 0; window < 4; window++)
-      expect_value($sformatf("quiet window %0d", window), model.quiet(0, 2, 1, 0),
-                   QuietStatusAccepted);
-    expect_value("quiet table full", model.quiet(0, 2, 1, 1), QuietStatusFull);
+      expect_value($sformatf("quiet window %0d", window), model.quiet(0, 2, 1, 0), QuietAccepted);
+    expect_value("quiet table full", model.quiet(0, 2, 1, 1), QuietTableFull);
 
     // Windows of frame 2 are held until strobe 2
     model.strobe(1, OutcomeNormal);
-    expect_value("quiet still full", model.quiet(1, 2, 1, 0), QuietStatusFull);
+    expect_value("quiet still full", model.quiet(1, 2, 1, 0), QuietTableFull);
     model.strobe(2, OutcomeNormal);
-    expect_value("quiet free again", model.quiet(2, 2, 1, 0), QuietStatusAccepted);
-    expect_value("quiet rejects", model.counter(CounterQuietReject), 2);
+    expect_value("quiet free again", model.quiet(2, 2, 1, 0), QuietAccepted);
+    expect_value("quiet rejects", model.counter(CntQuietReject), 2);
   endtask
 
-  // The invariant checker must flag broken maps
+  // The checks must flag broken maps
   task automatic broken_maps();
     model_fact_t facts[int];
     int overhead[] = '{10, 0, 0, 0};
+    int demand[int];
+    int maximum[int];
     model_rec_t good[$];
     model_rec_t broken[$];
-    int errors_before;
     facts[1] = '{alloc_id: 1, onu: 0, report: 1, demand: 100, max_words: 200, guaranteed: 40};
     facts[2] = '{alloc_id: 2, onu: 0, report: 0, demand: 30, max_words: 30, guaranteed: 30};
     facts[3] = '{alloc_id: 3, onu: 1, report: 0, demand: 50, max_words: 50, guaranteed: 0};
     good = '{record(1, 10, 41, 1, 0, 0), record(2, 51, 30, 0, 0, 0), record(3, 91, 50, 0, 0, 0)};
     checks++;
-    if (!board.check_invariants(good, 200, 0, overhead, facts, 16, 0, 1, "good map")) failures++;
+    if (!check_map(good, 200, 0, overhead, facts, 16, 0, 1, "good map")) fail("good map refused");
 
-    board.expect_failures = 1;
     for (int variant = 0; variant < 9; variant++) begin
       broken = good;
       case (variant)
@@ -617,9 +619,8 @@ module tb;
           broken[2].start = 100;
         end
       endcase
-      errors_before = board.errors;
-      checks++;
-      if (board.check_invariants(
+      checks += 2;
+      if (check_map(
               broken,
               200,
               0,
@@ -630,18 +631,42 @@ module tb;
               1,
               $sformatf(
                   "broken map %0d", variant)
-          )) begin
-        failures++;
-        $error("broken map %0d passed the invariant checks", variant);
-      end
+          ))
+        fail($sformatf("broken map %0d passed the invariant checks", variant));
+      if (compare(good, broken, $sformatf("broken map %0d", variant)))
+        fail($sformatf("broken map %0d compared equal", variant));
     end
-    board.expect_failures = 0;
-    board.errors = 0;
+
+    // Facts that are not exact leave only the maximum as a bound
+    broken = good;
+    broken[0].grant = 50;
+    broken[1].start = 60;
+    broken[2].start = 100;
+    checks++;
+    if (!check_map(broken, 200, 0, overhead, facts, 16, 1, 0, "inexact facts"))
+      fail("inexact facts still bound the surplus");
+    broken[2].grant = 51;
+    checks++;
+    if (check_map(broken, 200, 0, overhead, facts, 16, 1, 0, "inexact facts, maximum"))
+      fail("inexact facts no longer bound the maximum");
+
+    // The call with demand and maximum takes the rest from the latest facts
+    olv_model_pkg::latest_facts = facts;
+    olv_model_pkg::latest_facts_exact = 1;
+    foreach (facts[alloc_id]) begin
+      demand[alloc_id]  = facts[alloc_id].demand;
+      maximum[alloc_id] = facts[alloc_id].max_words;
+    end
+    checks += 2;
+    if (!check_invariants(good, 200, 0, overhead, demand, maximum, 16, 0, "good map, facts"))
+      fail("good map refused with the latest facts");
+    demand[3] = 49;
+    if (check_invariants(good, 200, 0, overhead, demand, maximum, 16, 0, "demand 49"))
+      fail("the demand given is not used");
   endtask
 
   initial begin
-    board = new();
-    checks = 0;
+    checks   = 0;
     failures = 0;
     report_tcont();
     burst_order();
@@ -655,7 +680,7 @@ module tb;
     tables();
     broken_maps();
     $display("%0d checks, %0d failed", checks, failures);
-    if (failures == 0 && board.errors == 0 && checks > 0) $display("PASS");
+    if (failures == 0 && checks > 0) $display("PASS");
     else $error("FAIL");
     $finish;
   end
