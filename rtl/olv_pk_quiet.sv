@@ -1,0 +1,279 @@
+// Quiet-window table
+//
+// Each entry holds the next frame a window covers and the words it still has to covered there and
+// after. At every strobe the entry whose frame starts moves on by one frame, or is freed when that
+// was its last one, and the prefix of the next map is taken as the largest part over the entries.
+// Both parts an entry can contribute are kept precomputed so the prefix is one compare and a
+// maximum away from the table.
+
+module olv_pk_quiet
+  import olv_pkg::*;
+#(
+    parameter olv_config_t Config = DefaultConfig
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              strobe,
+    input logic [FrameW-1:0] frame,
+    input logic              intake_en,
+
+    // Activation manager port
+    input  logic          qw_valid,
+    output logic          qw_ready,
+    input  quiet_req_t    qw_req,
+    output logic          qw_rsp_valid,
+    output quiet_status_e qw_rsp_status,
+
+    // QUIET_REQ register
+    input  logic          apb_qw_valid,
+    input  quiet_req_t    apb_qw_req,
+    output logic          apb_qw_done,
+    output quiet_status_e apb_qw_status,
+
+    output logic [WordW-1:0] prefix,
+    output logic             reject
+);
+
+  localparam int unsigned Depth = Config.quiet_depth;
+  localparam int unsigned MinOffset = 2;
+  localparam int unsigned RemW = WordW + 2;
+  localparam logic [RemW-1:0] FrameWords = RemW'(Config.frame_words);
+  localparam logic [RemW-1:0] TwoFrames = RemW'(2 * Config.frame_words);
+
+  typedef struct packed {
+    logic              valid;
+    logic [FrameW-1:0] target;
+    logic [WordW-1:0]  rest;
+    logic [WordW-1:0]  part;
+    logic [WordW-1:0]  part_next;
+  } window_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [FrameW-1:0] target;
+    logic [WordW-1:0]  words;
+  } grant_t;
+
+  window_t [Depth-1:0] table_q;
+  window_t [Depth-1:0] table_d;
+
+  // Words a window covers in its current frame and in the one after
+  function automatic logic [WordW-1:0] first_part(input logic [RemW-1:0] words);
+    return (words > FrameWords) ? WordW'(FrameWords) : WordW'(words);
+  endfunction
+
+  function automatic logic [WordW-1:0] second_part(input logic [RemW-1:0] words);
+    if (words <= FrameWords) begin
+      return '0;
+    end
+    return (words > TwoFrames) ? WordW'(FrameWords) : WordW'(words - FrameWords);
+  endfunction
+
+  function automatic logic [Depth-1:0] lowest_one(input logic [Depth-1:0] vec);
+    logic [Depth-1:0] below;
+    below = vec << 1;
+    for (int unsigned shift = 1; shift < Depth; shift <<= 1) begin
+      below |= below << shift;
+    end
+    return vec & ~below;
+  endfunction
+
+  function automatic quiet_status_e check(input quiet_req_t req, input logic [Depth-1:0] free);
+    if (32'(req.offset) < MinOffset) begin
+      return QuietTooLate;
+    end
+    if (req.words == '0) begin
+      return QuietMalformed;
+    end
+    if (free == '0) begin
+      return QuietFull;
+    end
+    return QuietAccepted;
+  endfunction
+
+  // Aging at the strobe
+  logic [Depth-1:0] starts;
+  logic [Depth-1:0] frees;
+  logic [Depth-1:0] free;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_age
+    logic [FrameW-1:0] behind;
+
+    // Targets are at most 16 frames ahead, so the sign of the distance tells reached from ahead
+    assign behind = frame - table_q[index].target;
+    assign starts[index] = strobe && table_q[index].valid && !behind[FrameW-1];
+    assign frees[index] = starts[index] && (RemW'(table_q[index].rest) <= FrameWords);
+    assign free[index] = !table_q[index].valid || frees[index];
+  end
+
+  // Requests are answered in the cycle after they arrive. The frame number and the strobe reach
+  // this unit one cycle after the framer's strobe, so a request made in the framer's strobe cycle
+  // is then checked against the new frame and the table it has aged, as it must be.
+  logic       port_take;
+  logic       port_held;
+  quiet_req_t port_req;
+  logic       apb_held;
+  quiet_req_t apb_req;
+
+  assign qw_ready  = intake_en;
+  assign port_take = qw_valid && qw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_held <= 1'b0;
+      port_req  <= '0;
+      apb_held  <= 1'b0;
+      apb_req   <= '0;
+    end else begin
+      port_held <= port_take;
+      apb_held  <= apb_qw_valid;
+      if (port_take) begin
+        port_req <= qw_req;
+      end
+      if (apb_qw_valid) begin
+        apb_req <= apb_qw_req;
+      end
+    end
+  end
+
+  // Port first, then the register
+  quiet_status_e             port_status;
+  logic          [Depth-1:0] port_slot;
+  quiet_status_e             apb_status;
+  logic          [Depth-1:0] apb_slot;
+
+  assign port_status = check(port_req, free);
+  assign port_slot = (port_held && port_status == QuietAccepted) ? lowest_one(free) : '0;
+  assign apb_status = check(apb_req, free & ~port_slot);
+  assign apb_slot = (apb_held && apb_status == QuietAccepted) ? lowest_one(free & ~port_slot) : '0;
+
+  // Next table
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      logic [RemW-1:0] rest_after;
+      rest_after = RemW'(table_q[index].rest) - FrameWords;
+      table_d[index] = table_q[index];
+      if (frees[index]) begin
+        table_d[index].valid = 1'b0;
+      end else if (starts[index]) begin
+        table_d[index].target = table_q[index].target + FrameW'(1);
+        table_d[index].rest = WordW'(rest_after);
+        table_d[index].part = table_q[index].part_next;
+        table_d[index].part_next = second_part(rest_after);
+      end
+      if (port_slot[index]) begin
+        table_d[index] = '{
+            valid: 1'b1,
+            target: frame + FrameW'(port_req.offset),
+            rest: port_req.words,
+            part: first_part(RemW'(port_req.words)),
+            part_next: second_part(RemW'(port_req.words))
+        };
+      end
+      if (apb_slot[index]) begin
+        table_d[index] = '{
+            valid: 1'b1,
+            target: frame + FrameW'(apb_req.offset),
+            rest: apb_req.words,
+            part: first_part(RemW'(apb_req.words)),
+            part_next: second_part(RemW'(apb_req.words))
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else begin
+      table_q <= table_d;
+    end
+  end
+
+  // Prefix of map frame + 1, from the table as it stands before the strobe ages it
+  logic [FrameW-1:0] map_frame;
+  logic [ WordW-1:0] prefix_d;
+
+  assign map_frame = frame + FrameW'(1);
+
+  always_comb begin
+    prefix_d = '0;
+    for (int unsigned index = 0; index < Depth; index++) begin
+      logic [WordW-1:0] covered;
+      covered = '0;
+      if (table_q[index].valid && table_q[index].target == map_frame) begin
+        covered = table_q[index].part;
+      end else if (table_q[index].valid && table_q[index].target == frame) begin
+        covered = table_q[index].part_next;
+      end
+      if (covered > prefix_d) begin
+        prefix_d = covered;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefix <= '0;
+    end else if (strobe) begin
+      prefix <= prefix_d;
+    end
+  end
+
+  // Responses
+  assign qw_rsp_valid  = port_held;
+  assign qw_rsp_status = port_status;
+  assign apb_qw_done   = apb_held;
+  assign apb_qw_status = apb_status;
+
+  // Rejections, at most two in a cycle, leave one pulse a cycle
+  logic [1:0] reject_count;
+  logic [2:0] reject_sum;
+
+  assign reject_sum = 3'(reject_count) + 3'(port_held && port_status != QuietAccepted) +
+      3'(apb_held && apb_status != QuietAccepted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_count <= '0;
+      reject <= 1'b0;
+    end else begin
+      reject <= (reject_sum != '0);
+      reject_count <= (reject_sum != '0) ? 2'(reject_sum - 3'd1) : '0;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  olv_pk_quiet_port_one_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_slot));
+
+  olv_pk_quiet_apb_one_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(apb_slot));
+
+  olv_pk_quiet_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((port_slot | apb_slot) & ~free) == '0 && (port_slot & apb_slot) == '0);
+
+  olv_pk_quiet_reject_backlog_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reject_sum <= 3'd3);
+
+  olv_pk_quiet_prefix_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !strobe |=> $stable(prefix));
+
+  olv_pk_quiet_prefix_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(prefix) <= Config.frame_words);
+
+  for (genvar index = 0; index < Depth; index++) begin : g_check
+    olv_pk_quiet_parts_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_q[index].valid |-> table_q[index].part == first_part(
+        RemW'(table_q[index].rest)
+    ) && table_q[index].part_next == second_part(
+        RemW'(table_q[index].rest)
+    ));
+  end
+`endif
+
+endmodule
