@@ -1000,6 +1000,11 @@ module tb;
       fail("a scenario was never reached");
     end
     $display("pk_random: %0d errors from the checks of the testbench", errors);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL");
+    end
     $finish;
   end
 
