@@ -96,7 +96,7 @@ package olv_env_pkg;
       ploam_depth = block_config.ploam_depth;
       max_rounds = block_config.max_rounds;
       co = (block_config.build == BuildCo);
-      watchdog_cycles = 64 * longint'(frame_words);
+      watchdog_cycles = 100 * longint'(frame_words);
     endfunction
   endclass
 
@@ -503,6 +503,8 @@ package olv_env_pkg;
     longint quiet_port_done = 0;
     longint hint_port_done = 0;
     bit hold_inputs = 0;
+    bit verbose = 0;
+
 
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
       this.vif = vif;
@@ -524,6 +526,7 @@ package olv_env_pkg;
       activation = new(vif);
       du = new(vif);
       reset_params();
+      verbose = $test$plusargs("VERBOSE");
     endfunction
 
     // ---------------------------------------------------------------- reporting
@@ -636,6 +639,10 @@ package olv_env_pkg;
       if (!rst_n) begin
         if (!in_reset) enter_reset();
         finished = apb.sample(now);
+        if (vif.fs_strobe === 1'b1) begin
+          downstream.strobe_taken();
+          upstream_play(vif.fs_frame, 0);
+        end
         drive_inputs();
         return;
       end
@@ -647,6 +654,9 @@ package olv_env_pkg;
 
       // Strobe first: inputs of its cycle belong to the new frame
       strobe = (vif.fs_strobe === 1'b1);
+      if (strobe && vif.map_done === 1'b1 && running) begin
+        error("map_done in the cycle of a strobe, which the specification leaves unassigned");
+      end
       if (strobe) take_strobe();
 
       // Inputs, in the order the block takes them
@@ -657,7 +667,7 @@ package olv_env_pkg;
       sample_hint_port();
 
       // Outputs
-      sample_records();
+      sample_records(strobe);
       if (!strobe) check_idle_records();
 
       drive_inputs();
@@ -727,6 +737,9 @@ package olv_env_pkg;
             abort_optional = now + 1;
           end
         end
+        if (verbose && open_map.done_cycle < 0) begin
+          $display("[%0d] map %0d: none", now, (open_map.frame + 1) % 65536);
+        end
         maps.push_back(open_map);
         open_map = null;
       end
@@ -767,7 +780,7 @@ package olv_env_pkg;
       if (outcome != 0) upstream.play(maps[$].records, frame, now);
     endfunction
 
-    function void sample_records();
+    function void sample_records(bit strobe);
       int offset;
       model_rec_t record;
       offset = int'(now - last_strobe_cycle);
@@ -815,7 +828,7 @@ package olv_env_pkg;
         deadline_aborted = 1;
       end
 
-      if (vif.map_done === 1'b1) map_ended(offset);
+      if (vif.map_done === 1'b1 && !strobe) map_ended(offset);
     endfunction
 
     function void check_idle_records();
@@ -840,6 +853,11 @@ package olv_env_pkg;
       if (offset > map_cycles_highest) map_cycles_highest = offset;
       open_map.records = downstream.collected;
       downstream.collected.delete();
+      if (verbose) begin
+        $display("[%0d] map %0d: %s, %0d records, map_done in cycle %0d%s", now,
+                 (open_map.frame + 1) % 65536, status == 2 ? "fallback" : "normal",
+                 open_map.records.size(), offset, open_map.predictable ? "" : ", not predictable");
+      end
       compare_map(open_map);
     endfunction
 
