@@ -641,7 +641,7 @@ package olv_env_pkg;
         finished = apb.sample(now);
         if (vif.fs_strobe === 1'b1) begin
           downstream.strobe_taken();
-          upstream_play(vif.fs_frame, 0);
+          upstream_play(vif.fs_frame, close_map());
         end
         drive_inputs();
         return;
@@ -720,30 +720,7 @@ package olv_env_pkg;
 
       frame = vif.fs_frame;
       downstream.strobe_taken();
-
-      // The map that ends goes to the upstream framer
-      outcome = 0;
-      if (open_map != null) begin
-        outcome = open_map.status;
-        if (open_map.done_cycle < 0 && running) begin
-          if (cfg.strict_map_done) begin
-            error($sformatf("map of frame %0d has no map_done before its strobe", open_map.frame));
-          end
-
-          // With no fallback record seen we cannot tell whether a fallback map was in progress
-          if (!deadline_aborted || downstream.collected.size() > 0) begin
-            abort_due = now + 1;
-          end else begin
-            abort_optional = now + 1;
-          end
-        end
-        if (verbose && open_map.done_cycle < 0) begin
-          $display("[%0d] map %0d: none", now, (open_map.frame + 1) % 65536);
-        end
-        maps.push_back(open_map);
-        open_map = null;
-      end
-      downstream.collected.delete();
+      outcome = close_map();
       upstream_play(frame, outcome);
 
       // A strobe during initialization produces no map
@@ -773,6 +750,33 @@ package olv_env_pkg;
       open_map.frame = frame;
       open_map.strobe_cycle = now;
       open_map.predictable = expected_predictable;
+    endfunction
+
+    // The map that ends at a strobe goes to the upstream framer; returns its outcome
+    function int close_map();
+      int outcome = 0;
+      if (open_map != null) begin
+        outcome = open_map.status;
+        if (open_map.done_cycle < 0 && running) begin
+          if (cfg.strict_map_done) begin
+            error($sformatf("map of frame %0d has no map_done before its strobe", open_map.frame));
+          end
+
+          // With no fallback record seen we cannot tell whether a fallback map was in progress
+          if (!deadline_aborted || downstream.collected.size() > 0) begin
+            abort_due = now + 1;
+          end else begin
+            abort_optional = now + 1;
+          end
+        end
+        if (verbose && open_map.done_cycle < 0) begin
+          $display("[%0d] map %0d: none", now, (open_map.frame + 1) % 65536);
+        end
+        maps.push_back(open_map);
+        open_map = null;
+      end
+      downstream.collected.delete();
+      return outcome;
     endfunction
 
     function void upstream_play(int frame, int outcome);

@@ -915,8 +915,7 @@ task automatic test_random();
            plan.tconts, plan.onus, plan.frames, plan.ready_percent, plan.load_percent);
   env.cfg.ready_percent = plan.ready_percent;
   env.cfg.crc_permille = plan.crc_permille;
-  env.cfg.lateness_max = plan.lateness_max;
-  env.cfg.strict_map_done = 0;
+    env.cfg.lateness_max = plan.lateness_max;
   env.start();
 
   setup_profiles();
