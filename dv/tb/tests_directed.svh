@@ -901,11 +901,40 @@ task automatic random_tcont(int alloc_id, int onus, int mean_words);
   env.traffic(alloc_id, olv_traffic_e'($urandom_range(4, 0)), mean_words);
 endtask
 
+// One event under traffic: provisioning, errors, quiet windows, PLOAMu, records or hints
+task automatic random_event(olv_random_plan plan, int alloc_ids[$], int mean_words);
+  int status;
+  int alloc_id;
+  alloc_id = alloc_ids[$urandom_range(alloc_ids.size()-1, 0)];
+  case ($urandom_range(
+      11, 0
+  ))
+    0:  random_tcont(alloc_id, plan.onus, mean_words);
+    1:  env.tcont_del(alloc_id);
+    2:  env.onu_set($urandom_range(plan.onus - 1, 0), $urandom_range(3, 0), $urandom_range(1, 0));
+    3:  env.tcont_set($urandom_range(16383, 0), env.cfg.num_onu + 1, SourceReport, 0, 0, 1, 1);
+    4:  env.quiet_port($urandom_range(15, 0), $urandom_range(env.cfg.frame_words, 0));
+    5:  env.quiet_apb($urandom_range(15, 0), $urandom_range(env.cfg.frame_words / 2, 0), status);
+    6:  env.ploam($urandom_range(plan.onus, 0));
+    7:  env.inject_status($urandom_range(16383, 0), env.current_frame(), 1, 100, 0, 10);
+    8:  env.cfg.ready_percent = $urandom_range(100, 30);
+    9:  env.param_set($urandom_range(1, 0), $urandom_range(40, 0));
+    10: env.profile_set($urandom_range(3, 0), $urandom_range(64, 0));
+    default: begin
+      if (env.cfg.co) begin
+        for (int count = 0; count < 8; count++) begin
+          env.hint(alloc_ids[$urandom_range(alloc_ids.size()-1, 0)], $urandom_range(5, 1),
+                   $urandom_range(3000, 0));
+        end
+      end
+    end
+  endcase
+endtask
+
 task automatic test_random();
   olv_random_plan plan;
   int alloc_ids[$];
   int mean_words;
-  int status;
   plan = new();
   plan.num_tcont = env.cfg.num_tcont;
   plan.num_onu = env.cfg.num_onu;
@@ -914,8 +943,8 @@ task automatic test_random();
   $display("random plan: %0d T-CONTs on %0d ONUs, %0d frames, ready %0d%%, load %0d%%",
            plan.tconts, plan.onus, plan.frames, plan.ready_percent, plan.load_percent);
   env.cfg.ready_percent = plan.ready_percent;
-  env.cfg.crc_permille = plan.crc_permille;
-    env.cfg.lateness_max = plan.lateness_max;
+  env.cfg.crc_permille  = plan.crc_permille;
+  env.cfg.lateness_max  = plan.lateness_max;
   env.start();
 
   setup_profiles();
@@ -933,30 +962,11 @@ task automatic test_random();
   env.run_frames(2);
 
   for (int frame = 0; frame < plan.frames; frame++) begin
-    env.wait_cycles($urandom_range(env.cfg.frame_words / 2, 0));
-    if ($urandom_range(99, 0) < plan.event_percent) begin
-      case ($urandom_range(
-          9, 0
-      ))
-        0: random_tcont(alloc_ids[$urandom_range(alloc_ids.size()-1, 0)], plan.onus, mean_words);
-        1: env.tcont_del(alloc_ids[$urandom_range(alloc_ids.size()-1, 0)]);
-        2:
-        env.onu_set($urandom_range(plan.onus - 1, 0), $urandom_range(3, 0), $urandom_range(1, 0));
-        3: env.tcont_set($urandom_range(16383, 0), env.cfg.num_onu + 1, SourceReport, 0, 0, 1, 1);
-        4: env.quiet_port($urandom_range(15, 0), $urandom_range(env.cfg.frame_words, 0));
-        5: env.quiet_apb($urandom_range(15, 0), $urandom_range(env.cfg.frame_words / 2, 0), status);
-        6: env.ploam($urandom_range(plan.onus, 0));
-        7: env.inject_status($urandom_range(16383, 0), env.current_frame(), 1, 100, 0, 10);
-        8: env.cfg.ready_percent = $urandom_range(100, 30);
-        default: begin
-          if (env.cfg.co) begin
-            for (int count = 0; count < 8; count++) begin
-              env.hint(alloc_ids[$urandom_range(alloc_ids.size()-1, 0)], $urandom_range(5, 1),
-                       $urandom_range(3000, 0));
-            end
-          end
-        end
-      endcase
+    env.wait_cycles($urandom_range(env.cfg.frame_words / 4, 0));
+    repeat ($urandom_range(
+        3, 0
+    )) begin
+      if ($urandom_range(99, 0) < plan.event_percent) random_event(plan, alloc_ids, mean_words);
     end
     if ($urandom_range(2, 0) == 0) env.commit();
     env.run_frames(1);
