@@ -1,0 +1,190 @@
+// PLOAMu request table
+//
+// A small table of ONUs with a PLOAMu request. A request is taken one cycle after its APB write,
+// so that a write in the first cycle of a frame lands together with the strobe and is not armed
+// by it. Every strobe first retires the requests charged in the map that just ended, by that
+// map's outcome, and then arms all entries, which makes them pending for the sweep.
+
+module olv_cfg_ploam
+  import olv_pkg::*;
+#(
+    parameter olv_config_t Config = DefaultConfig
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Frame sequence
+    input logic        strobe,
+    input map_status_e last_map,
+
+    // APB requests
+    input  logic            req_valid,
+    input  logic [OnuW-1:0] req_onu,
+    output logic            req_ok,
+
+    // Sweep
+    input  logic [OnuW-1:0] sw_onu,
+    output logic            sw_pending,
+    input  logic            sw_charge,
+    input  logic            sw_fixed,
+
+    // Packer
+    input  logic [OnuW-1:0] pk_onu,
+    output logic            pk_charged,
+    output logic            pk_charged_fixed
+);
+
+  localparam int unsigned Depth = Config.ploam_depth;
+
+  typedef struct packed {
+    logic            valid;
+    logic [OnuW-1:0] onu;
+    logic            armed;
+    logic            charged;
+    logic            charged_fixed;
+  } entry_t;
+
+  entry_t [Depth-1:0] table_q;
+
+  // Request lookup
+  logic   [Depth-1:0] retire;
+  logic   [Depth-1:0] req_hit;
+  logic   [Depth-1:0] free;
+  logic               full;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_req_hit
+    assign req_hit[index] = table_q[index].valid && (table_q[index].onu == req_onu);
+    assign free[index] = !table_q[index].valid;
+  end
+
+  // A request in the strobe cycle comes after the strobe, so it may take an entry retiring now
+  assign full   = ((free | (strobe ? retire : '0)) == '0);
+  assign req_ok = (32'(req_onu) < Config.num_onu) && ((req_hit != '0) || !full);
+
+  // Delayed request
+  logic            take_q;
+  logic [OnuW-1:0] take_onu_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q     <= 1'b0;
+      take_onu_q <= '0;
+    end else begin
+      take_q     <= req_valid && req_ok;
+      take_onu_q <= req_onu;
+    end
+  end
+
+  logic [Depth-1:0] take_hit;
+  logic [Depth-1:0] take_new;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_take_hit
+    assign take_hit[index] = take_q && table_q[index].valid && (table_q[index].onu == take_onu_q);
+  end
+
+  // Lowest free entry
+  assign take_new = (take_q && (take_hit == '0)) ? (free & (~free + Depth'(1))) : '0;
+
+  // Retire decision at the strobe
+
+  for (genvar index = 0; index < Depth; index++) begin : g_retire
+    assign retire[index] = table_q[index].valid && table_q[index].charged &&
+        ((last_map == MapNormal) || ((last_map == MapFallback) && table_q[index].charged_fixed));
+  end
+
+  // Sweep and packer lookups
+  logic [Depth-1:0] sw_hit;
+  logic [Depth-1:0] pk_hit;
+  logic [Depth-1:0] pk_hit_fixed;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_lookup
+    assign sw_hit[index] = table_q[index].valid && table_q[index].armed &&
+        !table_q[index].charged && (table_q[index].onu == sw_onu);
+    assign pk_hit[index] = table_q[index].valid && table_q[index].charged &&
+        (table_q[index].onu == pk_onu);
+    assign pk_hit_fixed[index] = pk_hit[index] && table_q[index].charged_fixed;
+  end
+
+  assign sw_pending       = (sw_hit != '0);
+  assign pk_charged       = (pk_hit != '0);
+  assign pk_charged_fixed = (pk_hit_fixed != '0);
+
+  // Table update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (strobe) begin
+          // A charge in the strobe cycle belongs to the abandoned map and is dropped
+          if (retire[index]) begin
+            table_q[index] <= '0;
+          end else begin
+            table_q[index].armed         <= table_q[index].valid;
+            table_q[index].charged       <= 1'b0;
+            table_q[index].charged_fixed <= 1'b0;
+          end
+
+          // A request taken with the strobe comes after it, so a retired entry starts again
+          if (take_hit[index] && retire[index]) begin
+            table_q[index].valid <= 1'b1;
+            table_q[index].onu   <= take_onu_q;
+          end
+        end else if (sw_charge && sw_hit[index]) begin
+          table_q[index].charged       <= 1'b1;
+          table_q[index].charged_fixed <= sw_fixed;
+        end
+
+        if (take_new[index]) begin
+          table_q[index] <= '{
+              valid: 1'b1,
+              onu: take_onu_q,
+              armed: 1'b0,
+              charged: 1'b0,
+              charged_fixed: 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [Depth-1:0] same_onu;
+
+  always_comb begin
+    same_onu = '0;
+    for (int unsigned first = 0; first < Depth; first++) begin
+      for (int unsigned second = first + 1; second < Depth; second++) begin
+        if (table_q[first].valid && table_q[second].valid &&
+            table_q[first].onu == table_q[second].onu) begin
+          same_onu[first] = 1'b1;
+        end
+      end
+    end
+  end
+
+  olv_cfg_ploam_unique_onu_a :
+  assert property (@(posedge clk) disable iff (!rst_n) same_onu == '0);
+
+  olv_cfg_ploam_onu_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> 32'(take_onu_q) < Config.num_onu);
+
+  olv_cfg_ploam_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_q && (take_hit == '0) |-> !full);
+
+  olv_cfg_ploam_charge_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_charge && !strobe |-> sw_pending);
+
+  logic [Depth-1:0] charged_unarmed;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_charged_unarmed
+    assign charged_unarmed[index] = table_q[index].charged &&
+        !(table_q[index].valid && table_q[index].armed);
+  end
+
+  olv_cfg_ploam_charged_armed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) charged_unarmed == '0);
+`endif
+
+endmodule
