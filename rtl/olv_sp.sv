@@ -3,8 +3,9 @@
 // At the start of the surplus phase we either skip the rounds (shortfall or no room) or take the
 // room R and weight sum W left by the assured sweep and size the quantum as the larger of
 // ceil(R / W) and the minimum grant, with a sequential divider. Each round is a sweep from the
-// resume pointer, and when it ends the new room and weight sum decide whether another one runs.
-// The resume pointer follows every surplus allocation and lives across frames.
+// resume pointer, and when it ends the new room and weight sum decide whether another one runs
+// (a round cut short by the room comes back with a weight sum of 0). The sweep moves the resume
+// pointer past every whole surplus grant and onto a cut slot, and the pointer lives across frames.
 
 module olv_sp
   import olv_pkg::*;

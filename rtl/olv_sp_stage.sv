@@ -1,8 +1,9 @@
 // Surplus offer of one slot, before the room is known
 //
-// A slot is either offered a probe (first round, idle monitor-sourced T-CONT whose poll age is
-// due) or, when it still has weight, demand and maximum left, the DRR want: the least of its
-// allowance (deficit plus weight times quantum), its remaining demand and its remaining maximum.
+// A slot is either offered a probe (first round, idle monitor-sourced T-CONT with a maximum above
+// 0 whose poll age is due) or, when it still has weight, demand and maximum left, the DRR want:
+// the least of its allowance (deficit plus weight times quantum), its remaining demand and its
+// remaining maximum.
 
 module olv_sp_stage
   import olv_pkg::*;
@@ -37,7 +38,7 @@ module olv_sp_stage
 
   // Probe or DRR
   assign probe = first_round && eligible && conf.src == SrcMonitor && state.demand == '0 &&
-      !state.alloc && state.poll_age >= sched.poll_interval;
+      conf.max_words != '0 && !state.alloc && state.poll_age >= sched.poll_interval;
   assign drr = eligible && surplus_eligible(conf, state) && !probe;
 
   // Remaining demand and maximum
@@ -73,6 +74,9 @@ module olv_sp_stage
   always_comb begin
     if (!$isunknown({offer.eligible, offer.probe})) begin
       olv_sp_stage_exclusive_a : assert final (!(offer.eligible && offer.probe));
+      if (offer.probe) begin
+        olv_sp_stage_probe_a : assert final (offer.want != '0);
+      end
       if (offer.eligible) begin
         olv_sp_stage_want_a :
         assert final (offer.want <= offer.rem_demand && offer.want <= offer.rem_max
