@@ -11,6 +11,7 @@ package sp_ref;
     int unsigned data;
     int unsigned deficit;
     bit          joins;
+    bit          cut;
   } visit_t;
 
   typedef struct {
@@ -25,7 +26,7 @@ package sp_ref;
     int unsigned deficit;
   } slot_t;
 
-  // One visited slot: x = words, D = demand, M = maximum, w = weight
+  // One visited slot: x = words, D = demand, M = maximum, w = weight, R = room, G = min_grant
   function automatic visit_t visit(input slot_t slot, input int unsigned quantum,
                                    input int unsigned min_grant, input int unsigned poll_interval,
                                    input bit first_round, input int unsigned room,
@@ -46,25 +47,36 @@ package sp_ref;
       return result;
     end
 
-    if (first_round && slot.monitor && slot.demand == 0 && !slot.allocated &&
+    // Probe
+    if (first_round && slot.monitor && slot.demand == 0 && slot.maximum > 0 && !slot.allocated &&
         slot.poll_age >= poll_interval) begin
       result.probe = 1;
       want = (min_grant < slot.maximum) ? min_grant : slot.maximum;
       result.deficit = slot.deficit;
-      if (longint'(want) + longint'(extras) <= longint'(room)) begin
+      if (want + extras <= room) begin
         result.alloc = 1;
         result.data  = int'(want);
       end
       return result;
     end
 
-    if (slot.weight > 0 && left_demand > 0 && left_max > 0) begin
-      result.drr = 1;
-      allowance  = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
-      if (allowance > DeficitMax) allowance = DeficitMax;
-      want = allowance;
-      if (longint'(want) > left_demand) want = left_demand;
-      if (longint'(want) > left_max) want = left_max;
+    // Neither probe nor DRR: the deficit is dropped
+    if (slot.weight == 0 || left_demand <= 0 || left_max <= 0) begin
+      return result;
+    end
+
+    // DRR want
+    result.drr = 1;
+    allowance  = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
+    if (allowance > DeficitMax) allowance = DeficitMax;
+    want = allowance;
+    if (longint'(want) > left_demand) want = left_demand;
+    if (longint'(want) > left_max) want = left_max;
+
+    if (want + extras <= room) begin
+      grant = want;
+    end else begin
+      result.cut = 1;
       if (room < extras) begin
         grant = 0;
       end else begin
@@ -73,15 +85,16 @@ package sp_ref;
       if (grant < min_grant && longint'(grant) < left_demand && longint'(grant) < left_max) begin
         grant = 0;
       end
-      result.alloc = grant > 0;
-      result.data  = int'(grant);
-      if (longint'(grant) == left_demand || longint'(grant) == left_max) begin
-        result.deficit = 0;
-      end else begin
-        result.deficit = int'(allowance - grant);
-      end
-      result.joins = left_demand - longint'(grant) > 0 && left_max - longint'(grant) > 0;
     end
+    result.alloc = grant > 0;
+    result.data  = int'(grant);
+
+    if (longint'(grant) == left_demand || longint'(grant) == left_max) begin
+      result.deficit = 0;
+    end else begin
+      result.deficit = int'(allowance - grant);
+    end
+    result.joins = left_demand - longint'(grant) > 0 && left_max - longint'(grant) > 0;
     return result;
   endfunction
 

@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned RoundPasses = 3000;
   localparam int unsigned PopulationPasses = 40;
   localparam int unsigned FairFrames = 64;
+  localparam int unsigned FairRun = 3 * FairFrames;
   localparam int unsigned StartTimeout = 40;
   localparam int unsigned WordMax = (1 << WordW) - 1;
   localparam int unsigned DeficitTop = (1 << DeficitW) - 1;
@@ -33,8 +34,11 @@ module tb;
     PopMixed,
     PopProbe,
     PopOverload,
-    PopPlain
+    PopPlain,
+    PopSpread
   } population_e;
+
+  localparam int unsigned NumPopulations = 5;
 
   int unsigned                errors;
   string                      test_name;
@@ -128,6 +132,7 @@ module tb;
     int unsigned minimum;
     int unsigned room_words;
     int unsigned extras;
+    int unsigned picked;
     slot_t slot;
     visit_t expect_visit;
 
@@ -164,12 +169,16 @@ module tb;
     a_state.next = SlotW'($urandom);
     a_deficit = a_state.deficit;
 
+    // The round quantum is never below the minimum grant
     case ($urandom_range(
         4
     ))
       0: a_quantum = WordW'(minimum);
-      1: a_quantum = WordW'(($urandom_range(1) != 0) ? WordMax : 1);
-      default: a_quantum = WordW'(pick_word(minimum));
+      1: a_quantum = WordW'(WordMax);
+      default: begin
+        picked = pick_word(minimum);
+        a_quantum = WordW'((picked > minimum) ? picked : minimum);
+      end
     endcase
     a_first = $urandom_range(1) != 0;
 
@@ -180,6 +189,7 @@ module tb;
       a_conf.src = SrcMonitor;
       a_state.demand = '0;
       a_state.alloc = 1'b0;
+      if ($urandom_range(3) == 0) a_conf.max_words = '0;
     end
 
     room_words = pick_word(a_state.demand - a_state.grant);
@@ -205,11 +215,11 @@ module tb;
     if (a_offer.probe !== expect_visit.probe || a_offer.eligible !== expect_visit.drr ||
         a_grant.alloc !== expect_visit.alloc || a_grant.data !== WordW'(expect_visit.data) ||
         a_grant.deficit !== DeficitW'(expect_visit.deficit) ||
-        a_grant.again !== expect_visit.joins) begin
+        a_grant.again !== expect_visit.joins || a_grant.cut !== expect_visit.cut) begin
       errors++;
-      $error("case %0d: got probe %b drr %b alloc %b data %0d deficit %0d again %b, expected %p",
+      $error("case %0d: got probe %b drr %b alloc %b data %0d deficit %0d again %b cut %b, %s %p",
              index, a_offer.probe, a_offer.eligible, a_grant.alloc, a_grant.data, a_grant.deficit,
-             a_grant.again, expect_visit);
+             a_grant.again, a_grant.cut, "expected", expect_visit);
       $display("  eligible %b src %s w %0d D %0d x %0d M %0d alloc %b age %0d/%0d def %0d",
                a_eligible, a_conf.src.name(), a_conf.weight, a_state.demand, a_state.grant,
                a_conf.max_words, a_state.alloc, a_state.poll_age, a_sched.poll_interval,
@@ -220,15 +230,19 @@ module tb;
 
     // Kinds of case seen, so that a quiet run is not an empty one
     if (expect_visit.probe) hits[expect_visit.alloc?"probe made" : "probe refused"]++;
+    if (a_first && a_eligible && slot.monitor && slot.demand == 0 && !slot.allocated &&
+        slot.poll_age >= a_sched.poll_interval && slot.maximum == 0)
+      hits["no probe at maximum 0"]++;
     if (expect_visit.drr) begin
       if (longint'(slot.deficit) + longint'(slot.weight) * longint'(a_quantum) > DeficitTop)
         hits["allowance saturated"]++;
-      if (!expect_visit.alloc) hits["drr no grant"]++;
-      if (expect_visit.alloc && expect_visit.data < minimum) hits["drr below minimum"]++;
-      if (expect_visit.alloc && expect_visit.deficit == 0) hits["drr exhausted"]++;
-      if (expect_visit.alloc && expect_visit.deficit != 0) hits["drr deficit kept"]++;
-      if (expect_visit.alloc && room_words - extras == expect_visit.data) hits["drr cut by room"]++;
-      if (!a_room.room_ok) hits["drr extras over room"]++;
+      if (!expect_visit.cut && expect_visit.joins) hits["drr allowance used"]++;
+      if (!expect_visit.cut && !expect_visit.joins) hits["drr remainder met"]++;
+      if (expect_visit.alloc && expect_visit.data < minimum) hits["drr met below minimum"]++;
+      if (expect_visit.cut && expect_visit.alloc) hits["drr cut to room"]++;
+      if (expect_visit.cut && !expect_visit.alloc && room_words >= extras)
+        hits["drr cut below minimum"]++;
+      if (expect_visit.cut && room_words < extras) hits["drr cut by extras"]++;
       if (expect_visit.joins) hits["drr joins"]++;
     end
     if (!expect_visit.probe && !expect_visit.drr) hits["idle"]++;
@@ -236,19 +250,29 @@ module tb;
 
   task automatic run_arith();
     int unsigned hits[string];
+    string kinds[] = '{
+        "probe made",
+        "probe refused",
+        "no probe at maximum 0",
+        "allowance saturated",
+        "drr allowance used",
+        "drr remainder met",
+        "drr met below minimum",
+        "drr cut to room",
+        "drr cut below minimum",
+        "drr cut by extras",
+        "drr joins",
+        "idle"
+    };
     for (int unsigned index = 0; index < ArithCases; index++) begin
       arith_case(index, hits);
     end
-    foreach (hits[kind]) $display("arith: %s %0d", kind, hits[kind]);
-    foreach (hits[kind]) begin
-      if (hits[kind] == 0) begin
+    foreach (kinds[index]) begin
+      $display("arith: %s %0d", kinds[index], hits.exists(kinds[index]) ? hits[kinds[index]] : 0);
+      if (!hits.exists(kinds[index])) begin
         errors++;
-        $error("arith: no case of kind %s", kind);
+        $error("arith: no case of kind %s", kinds[index]);
       end
-    end
-    if (hits.num() < 11) begin
-      errors++;
-      $error("arith: only %0d kinds of case seen", hits.num());
     end
   endtask
 
@@ -303,6 +327,37 @@ module tb;
     forever #5 clk = ~clk;
   end
 
+  // Per-slot steps as the sweep uses them
+  tc_conf_t  s_conf;
+  logic      s_eligible;
+  tc_state_t s_state;
+  logic      s_first;
+  sp_offer_t s_offer;
+  room_t     s_room;
+  sp_grant_t s_grant;
+
+  olv_sp_stage #(
+      .Config(TbConfig)
+  ) u_sweep_stage (
+      .conf       (s_conf),
+      .eligible   (s_eligible),
+      .state      (s_state),
+      .quantum    (quantum),
+      .first_round(s_first),
+      .sched      (sched),
+      .offer      (s_offer)
+  );
+
+  olv_sp_grant #(
+      .Config(TbConfig)
+  ) u_sweep_grant (
+      .offer    (s_offer),
+      .deficit  (s_state.deficit),
+      .room     (s_room),
+      .min_grant(sched.min_grant),
+      .grant    (s_grant)
+  );
+
   // Population and per-slot state of the behavioural sweep
   bit          tc_valid           [   NumTcont];
   bit          tc_monitor         [   NumTcont];
@@ -316,6 +371,8 @@ module tb;
   int unsigned tc_words           [   NumTcont];
   bit          tc_allocated       [   NumTcont];
   int unsigned tc_surplus         [   NumTcont];
+  bit          tc_competes        [   NumTcont];
+  int unsigned tc_rank            [   NumTcont];
   bit          onu_active         [     NumOnu];
   int unsigned onu_overhead       [     NumOnu];
   bit          onu_ploam          [     NumOnu];
@@ -325,6 +382,7 @@ module tb;
   int unsigned min_grant;
   int unsigned model_room;
   int unsigned model_weight;
+  int unsigned pass_weight;
   int unsigned model_pointer;
   bit          model_shortfall;
 
@@ -346,6 +404,9 @@ module tb;
   int unsigned roomless_passes;
   int unsigned aborted_passes;
   int unsigned resume_moves;
+  int unsigned cut_passes;
+  int unsigned drained_passes;
+  int unsigned sweep_visits;
 
   // One cycle: inputs were set before the edge, outputs are looked at after it
   task automatic tick();
@@ -386,6 +447,42 @@ module tb;
         (onu_open[onu] ? 0 : onu_overhead[onu] + (onu_ploam[onu] ? PloamWords : 0));
   endfunction
 
+  // The per-slot steps on one visit, against the reference result
+  task automatic check_visit(input int unsigned slot, input slot_t view, input bit first_round,
+                             input int unsigned extras, input visit_t result);
+    s_conf = '0;
+    s_conf.valid = tc_valid[slot];
+    s_conf.onu = OnuW'(tc_onu[slot]);
+    s_conf.src = tc_monitor[slot] ? SrcMonitor : SrcReport;
+    s_conf.max_words = WordW'(view.maximum);
+    s_conf.weight = WeightW'(view.weight);
+    s_eligible = view.eligible;
+    s_state = '0;
+    s_state.demand = WordW'(view.demand);
+    s_state.grant = WordW'(view.words);
+    s_state.alloc = view.allocated;
+    s_state.poll_age = PollW'(view.poll_age);
+    s_state.deficit = DeficitW'(view.deficit);
+    s_first = first_round;
+    s_room.room_ok = model_room >= extras;
+    s_room.avail = s_room.room_ok ? WordW'(model_room - extras) : '0;
+    #1;
+    sweep_visits++;
+    if (s_offer.probe !== result.probe || s_offer.eligible !== result.drr ||
+        s_grant.alloc !== result.alloc || s_grant.data !== WordW'(result.data) ||
+        s_grant.deficit !== DeficitW'(result.deficit) || s_grant.again !== result.joins ||
+        s_grant.cut !== result.cut) begin
+      errors++;
+      $error("sweep slot %0d: got probe %b drr %b alloc %b data %0d deficit %0d cut %b, %s %p",
+             slot, s_offer.probe, s_offer.eligible, s_grant.alloc, s_grant.data, s_grant.deficit,
+             s_grant.cut, "expected", result);
+    end
+
+    // Idle between visits, as the sweep is, since the quantum and minimum grant move on
+    s_eligible = 1'b0;
+    s_first = 1'b0;
+  endtask
+
   // Charge one allocation to the room
   function automatic void charge(input int unsigned slot, input int unsigned words);
     model_room -= words + extras_of(slot);
@@ -398,8 +495,9 @@ module tb;
   function automatic void new_population(input population_e kind);
     population = kind;
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
-      onu_active[onu]   = (kind == PopMixed) ? $urandom_range(5) != 0 : 1;
-      onu_overhead[onu] = (kind == PopPlain) ? 0 : $urandom_range(40);
+      onu_active[onu] = (kind == PopMixed) ? $urandom_range(5) != 0 : 1;
+      onu_overhead[onu] = (kind == PopPlain) ?
+          0 : (kind == PopSpread) ? $urandom_range(8) : $urandom_range(40);
     end
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_valid[slot] = (kind == PopMixed) ? $urandom_range(7) != 0 : 1;
@@ -408,23 +506,29 @@ module tb;
           $urandom_range(1) != 0 : (kind == PopPlain) ? 1 : $urandom_range(2) == 0;
       tc_report[slot] = !tc_monitor[slot];
       case (kind)
-        PopMixed: tc_weight[slot] = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 255);
-        PopProbe: tc_weight[slot] = $urandom_range(0, 3);
-        default:  tc_weight[slot] = $urandom_range(1, 8);
+        PopMixed:  tc_weight[slot] = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 255);
+        PopProbe:  tc_weight[slot] = $urandom_range(0, 3);
+        PopSpread: tc_weight[slot] = $urandom_range(1, 4);
+        default:   tc_weight[slot] = $urandom_range(1, 8);
       endcase
       tc_max[slot] = (kind == PopMixed || kind == PopProbe) ? pick_word(600) : WordMax;
       tc_deficit[slot] = 0;
       tc_poll_age[slot] = slot % 8;
       tc_surplus[slot] = 0;
     end
-    min_grant = (kind == PopMixed) ? $urandom_range(1, 200) : 16;
+    min_grant = (kind == PopMixed) ?
+        $urandom_range(1, 200) : (kind == PopSpread) ? $urandom_range(1, 8) : 16;
     sched.min_grant = WordW'(min_grant);
     sched.poll_interval = PollW'((kind == PopProbe) ? $urandom_range(1, 4) : 8);
+
+    // Demands in steps, so that every round some slots are met and the others go on
+    tc_rank.shuffle();
   endfunction
 
   // Everything the sweeps before the surplus phase leave behind
   function automatic void new_frame();
     int unsigned prefix;
+    int unsigned step;
     int unsigned words;
 
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
@@ -445,6 +549,7 @@ module tb;
       default: prefix = 0;
     endcase
     model_room = FrameWords - prefix;
+    step = $urandom_range(20, 45);
     model_shortfall = (population == PopMixed) && $urandom_range(9) == 0;
 
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
@@ -456,6 +561,7 @@ module tb;
         tc_demand[slot] = ($urandom_range(2) == 0) ?
             0 : ($urandom_range(1) != 0) ? pick_word(300) : $urandom_range(3000);
         PopProbe: tc_demand[slot] = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 400);
+        PopSpread: tc_demand[slot] = (tc_rank[slot] + 1) * step;
         default: tc_demand[slot] = WordMax;
       endcase
       if (!eligible(slot)) begin
@@ -473,28 +579,31 @@ module tb;
 
     model_weight = 0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
-      if (eligible(
-              slot
-          ) && tc_weight[slot] > 0 && tc_demand[slot] > tc_words[slot] &&
-              tc_max[slot] > tc_words[slot]) begin
-        model_weight += tc_weight[slot];
-      end
+      tc_competes[slot] = eligible(slot) && tc_weight[slot] > 0 &&
+          tc_demand[slot] > tc_words[slot] && tc_max[slot] > tc_words[slot];
+      if (tc_competes[slot]) model_weight += tc_weight[slot];
     end
+    pass_weight = model_weight;
   endfunction
 
-  // One surplus round over the population, at one or two cycles per slot
-  task automatic sweep_round(input int unsigned round_quantum, input bit first_round);
+  // One surplus round over the population, at one or two cycles per slot. Every visit is also
+  // put to a second copy of the per-slot steps, and the model moves on with the reference result.
+  task automatic sweep_round(input int unsigned round_quantum, input bit first_round,
+                             output bit cut);
+    int unsigned start;
     int unsigned slot;
     int unsigned extras;
     int unsigned next_weight;
     slot_t view;
     visit_t result;
 
+    cut = 0;
+    start = first_slot;
     next_weight = 0;
-    weight_sum  = '0;
+    weight_sum = '0;
     for (int unsigned step = 0; step < NumTcont; step++) begin
       if (model_room == 0 || aborted) break;
-      slot = (int'(first_slot) + step) % NumTcont;
+      slot = (start + step) % NumTcont;
       extras = extras_of(slot);
       view.eligible = eligible(slot);
       view.monitor = tc_monitor[slot];
@@ -507,21 +616,29 @@ module tb;
       view.deficit = tc_deficit[slot];
       result = visit(view, round_quantum, min_grant, sched.poll_interval, first_round, model_room,
                      extras);
+      check_visit(slot, view, first_round, extras, result);
+
       if (result.alloc) begin
         charge(slot, result.data);
         if (result.drr) tc_surplus[slot] += result.data;
       end
       tc_deficit[slot] = result.deficit;
       if (result.joins) next_weight += tc_weight[slot];
-      if (result.drr && result.alloc) begin
-        model_pointer = (slot + 1) % NumTcont;
+
+      // Resume pointer: past a whole grant, onto a cut slot
+      if (result.drr) begin
+        model_pointer = result.cut ? slot : (slot + 1) % NumTcont;
         resume_valid  = 1'b1;
         resume_slot   = SlotW'(model_pointer);
         resume_moves++;
       end
+      cut = result.cut;
+
+      // A cut ends the rounds, which the sweep reports as a weight sum of 0
       room = WordW'(model_room);
-      weight_sum = WeightSumW'(next_weight);
+      weight_sum = cut ? '0 : WeightSumW'(next_weight);
       repeat ($urandom_range(1, 2)) tick();
+      if (cut) break;
     end
     model_weight = next_weight;
   endtask
@@ -536,13 +653,16 @@ module tb;
     end
   endtask
 
-  task automatic surplus_pass(input bit may_abandon, output int unsigned first_quantum);
+  task automatic surplus_pass(input bit may_abandon, output int unsigned first_quantum,
+                              output bit ran_out);
     int unsigned rounds;
     int unsigned expect_quantum;
     bit more;
+    bit cut;
 
     new_frame();
     first_quantum = 0;
+    ran_out = 0;
     pass_ticks = 0;
     aborted = 0;
     abandon_tick = (may_abandon && $urandom_range(29) == 0) ? $urandom_range(1, 90) : 0;
@@ -588,16 +708,19 @@ module tb;
                    expect_quantum);
           end
         end
-        sweep_round(expect_quantum, rounds == 0);
+        sweep_round(expect_quantum, rounds == 0, cut);
         if (aborted) break;
         rounds++;
         repeat ($urandom_range(3)) tick();
         room = WordW'(model_room);
-        weight_sum = WeightSumW'(model_weight);
+        weight_sum = cut ? '0 : WeightSumW'(model_weight);
         sweep_done = 1'b1;
         tick();
-        more = rounds < MaxRounds && model_weight > 0 && model_room > 0;
+        ran_out = cut || model_room == 0;
+        more = !ran_out && rounds < MaxRounds && model_weight > 0;
       end
+      if (!aborted && cut) cut_passes++;
+      if (!aborted && !cut && model_room == 0) drained_passes++;
       if (!aborted) wait_for(seen_done, 1, 3, "done");
     end
 
@@ -640,81 +763,141 @@ module tb;
 
   task automatic run_rounds();
     int unsigned first_quantum;
+    bit ran_out;
     for (int unsigned pass = 0; pass < RoundPasses; pass++) begin
       if (pass % PopulationPasses == 0) begin
-        new_population(population_e'((pass / PopulationPasses) % 4));
+        new_population(population_e'((pass / PopulationPasses) % NumPopulations));
       end
       seen_round_start = 0;
       seen_done = 0;
       other_phases();
-      surplus_pass(1, first_quantum);
+      surplus_pass(1, first_quantum, ran_out);
     end
-    $display("rounds: passes %0d, skipped %0d (%0d with no room), abandoned %0d, resume moves %0d",
-             RoundPasses, skipped_passes, roomless_passes, aborted_passes, resume_moves);
+    $display("rounds: passes %0d, skipped %0d (%0d with no room), abandoned %0d", RoundPasses,
+             skipped_passes, roomless_passes, aborted_passes);
+    $display("rounds: ended by a cut %0d, by room 0 %0d, resume moves %0d, slot visits %0d",
+             cut_passes, drained_passes, resume_moves, sweep_visits);
     foreach (round_hist[count])
       $display("rounds: %0d rounds in %0d passes", count, round_hist[count]);
     if (skipped_passes == 0 || roomless_passes == 0 || aborted_passes == 0 || resume_moves == 0 ||
-        round_hist[1] == 0 || round_hist[MaxRounds] == 0) begin
+        cut_passes == 0 || drained_passes == 0 || round_hist[1] == 0 ||
+        round_hist[MaxRounds] == 0) begin
       errors++;
       $error("rounds: some kind of pass never ran");
     end
   endtask
 
-  // Surplus of every T-CONT over FairFrames frames against its weighted share
+  // Surplus of every T-CONT in every window of FairFrames frames against its weighted share.
+  // A frame's share of a T-CONT is the surplus given in that frame times its weight over the
+  // round-1 weight sum W, or 0 when it is not in W. Shares and grants are summed over the window,
+  // and their difference is compared with one quantum of the T-CONT: its weight times the largest
+  // round-1 quantum of the window.
   task automatic run_fairness(input population_e kind, input string label,
                               output real worst_quanta);
     int unsigned first_quantum;
+    bit ran_out;
+    int unsigned earlier[NumTcont];
+    int unsigned given[FairRun][NumTcont];
+    real owed[FairRun][NumTcont];
+    int unsigned frame_quantum[FairRun];
+    longint unsigned frame_total;
+    longint unsigned run_total;
     int unsigned largest_quantum;
-    longint unsigned total;
-    longint unsigned weights;
+    longint unsigned got;
     real share;
     real deviation;
-    real bound;
     int unsigned worst_slot;
+    int unsigned worst_start;
+    int unsigned worst_quantum;
     real worst_words;
+    real worst_share;
+    longint unsigned worst_got;
 
     new_population(kind);
-    largest_quantum = 0;
-    for (int unsigned frame = 0; frame < FairFrames; frame++) begin
-      surplus_pass(0, first_quantum);
-      if (first_quantum > largest_quantum) largest_quantum = first_quantum;
-    end
-
-    total   = 0;
-    weights = 0;
-    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
-      total += tc_surplus[slot];
-      weights += tc_weight[slot];
-    end
-    worst_quanta = 0.0;
-    worst_words  = 0.0;
-    worst_slot   = 0;
-    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
-      share = real'(total) * tc_weight[slot] / weights;
-      deviation = real'(tc_surplus[slot]) - share;
-      if (deviation < 0.0) deviation = -deviation;
-      bound = real'(tc_weight[slot]) * largest_quantum;
-      if (deviation / bound > worst_quanta) begin
-        worst_quanta = deviation / bound;
-        worst_words  = deviation;
-        worst_slot   = slot;
+    run_total = 0;
+    for (int unsigned frame = 0; frame < FairRun; frame++) begin
+      earlier = tc_surplus;
+      surplus_pass(0, first_quantum, ran_out);
+      if (!ran_out) begin
+        errors++;
+        $error("fairness %s: frame %0d was not overloaded", label, frame);
+      end
+      frame_quantum[frame] = first_quantum;
+      frame_total = 0;
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        given[frame][slot] = tc_surplus[slot] - earlier[slot];
+        frame_total += given[frame][slot];
+      end
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        owed[frame][slot] = tc_competes[slot] ?
+            real'(frame_total) * tc_weight[slot] / pass_weight : 0.0;
       end
     end
-    $display("fairness %s: %0d words of surplus in %0d frames, largest quantum %0d", label, total,
-             FairFrames, largest_quantum);
-    $display("fairness %s: worst deviation %0.1f words, %0.2f quanta, slot %0d weight %0d", label,
-             worst_words, worst_quanta, worst_slot, tc_weight[worst_slot]);
+
+    // Guard against a run that measures nothing
+    foreach (given[frame, slot]) run_total += given[frame][slot];
+    if (run_total == 0) begin
+      errors++;
+      $error("fairness %s: no surplus given in %0d frames", label, FairRun);
+    end
+
+    worst_quanta = 0.0;
+    worst_words = 0.0;
+    worst_slot = 0;
+    worst_start = 0;
+    worst_quantum = 0;
+    worst_share = 0.0;
+    worst_got = 0;
+    for (int unsigned start = 0; start + FairFrames <= FairRun; start++) begin
+      largest_quantum = 0;
+      for (int unsigned frame = start; frame < start + FairFrames; frame++) begin
+        if (frame_quantum[frame] > largest_quantum) largest_quantum = frame_quantum[frame];
+      end
+      if (largest_quantum == 0) begin
+        errors++;
+        $error("fairness %s: no surplus round in frames %0d to %0d", label, start,
+               start + FairFrames - 1);
+        continue;
+      end
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        if (tc_weight[slot] == 0) continue;
+        got   = 0;
+        share = 0.0;
+        for (int unsigned frame = start; frame < start + FairFrames; frame++) begin
+          got += given[frame][slot];
+          share += owed[frame][slot];
+        end
+        deviation = real'(got) - share;
+        if (deviation < 0.0) deviation = -deviation;
+        if (deviation / (real'(tc_weight[slot]) * largest_quantum) > worst_quanta) begin
+          worst_quanta = deviation / (real'(tc_weight[slot]) * largest_quantum);
+          worst_words = deviation;
+          worst_slot = slot;
+          worst_start = start;
+          worst_quantum = largest_quantum;
+          worst_share = share;
+          worst_got = got;
+        end
+      end
+    end
+    $display("fairness %s: %0d frames, windows of %0d", label, FairRun, FairFrames);
+    $display("fairness %s: worst %0.2f quanta, slot %0d weight %0d, frames %0d to %0d: %0d %s",
+             label, worst_quanta, worst_slot, tc_weight[worst_slot], worst_start,
+             worst_start + FairFrames - 1, worst_got, "words");
+    $display("fairness %s:   against a share of %0.1f, %0.1f words off, quantum %0d", label,
+             worst_share, worst_words, worst_quantum);
   endtask
 
   task automatic run_fair();
-    real worst[3];
-    run_fairness(PopOverload, "overheads", worst[0]);
-    run_fairness(PopPlain, "no overheads", worst[1]);
-    run_fairness(PopOverload, "overheads again", worst[2]);
-    foreach (worst[index]) begin
-      if (worst[index] > 1.0) begin
+    string labels[3] = '{"overheads", "no overheads", "overheads again"};
+    population_e kinds[3] = '{PopOverload, PopPlain, PopOverload};
+    real worst;
+    foreach (kinds[index]) begin
+      run_fairness(kinds[index], labels[index], worst);
+      if (worst > 1.0) begin
         errors++;
-        $error("fairness: a T-CONT is %0.2f quanta from its weighted share", worst[index]);
+        $error("fairness %s: a T-CONT is %0.2f quanta from its weighted share", labels[index],
+               worst);
       end
     end
   endtask
@@ -737,12 +920,21 @@ module tb;
     shortfall = 1'b0;
     resume_valid = 1'b0;
     resume_slot = '0;
+    s_conf = '0;
+    s_eligible = 1'b0;
+    s_state = '0;
+    s_first = 1'b0;
+    s_room = '0;
     model_pointer = 0;
     pass_active = 0;
     skipped_passes = 0;
     roomless_passes = 0;
     aborted_passes = 0;
     resume_moves = 0;
+    foreach (tc_rank[slot]) tc_rank[slot] = slot;
+    cut_passes = 0;
+    drained_passes = 0;
+    sweep_visits = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     tick();
