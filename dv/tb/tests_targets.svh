@@ -56,6 +56,11 @@ task automatic test_worst_case();
   int count = env.cfg.num_tcont;
   int highest = 0;
   int measured = 0;
+  int intake_cycles = TargetMapCycles;
+
+  // The injected records and the ones of the bursts must drain within the frame
+  if (intake_cycles > env.cfg.frame_words - 2 * count - 200)
+    intake_cycles = env.cfg.frame_words - 2 * count - 200;
   env.cfg.watchdog_cycles = 30 * longint'(env.cfg.frame_words);
   env.start();
   target_provision(count, 4, 8, 4, 8);
@@ -72,7 +77,7 @@ task automatic test_worst_case();
                   1 + (frame + 1) % 4);
     env.commit();
     env.run_frames(1);
-    target_dense_intake(count, TargetMapCycles);
+    target_dense_intake(count, intake_cycles);
 
     env.wait_map_done();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
@@ -153,6 +158,28 @@ task automatic test_overload_fill();
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
 endtask
 
+// Frame that took the first backlog report of each odd Alloc-ID. Inputs
+// change on the rising edge, so at the falling edge we see what the block
+// takes next, in the new frame if a strobe comes with it.
+int target_report_frame[int];
+bit target_watching;
+
+task automatic target_watch_reports(int backlog_words);
+  while (target_watching) begin
+    int alloc_id;
+    @(negedge env.vif.clk);
+    alloc_id = env.vif.st_alloc_id;
+    if (env.vif.st_valid === 1'b1 && env.vif.st_dbru && !env.vif.st_crc_fail &&
+        alloc_id % 2 == 1 && env.vif.st_bufocc >= backlog_words &&
+        !target_report_frame.exists(
+            alloc_id
+        )) begin
+      target_report_frame[alloc_id] = (env.vif.fs_strobe === 1'b1) ? env.vif.fs_frame :
+          env.current_frame();
+    end
+  end
+endtask
+
 // Half the T-CONTs overload the port; the other half turn backlogged at
 // once, and from the second frame after the one that took their first
 // backlog report carry their fixed plus assured words in every map
@@ -160,48 +187,36 @@ task automatic test_guarantee_delay();
   int count = env.cfg.num_tcont;
   int fixed_words = 8;
   int assured_words = 16;
-  int report_frame[int];
   int short_maps = 0;
   int checked_maps = 0;
   int longest = 0;
-  bit watching = 1;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
   target_provision(count, fixed_words, assured_words, 1, 8);
   for (int alloc_id = 0; alloc_id < count; alloc_id += 2) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(6);
 
-  // The frame that takes each late T-CONT's first backlog report. Inputs
-  // change on the rising edge, so at the falling edge we see what the block
-  // takes next, in the new frame if a strobe comes with it.
+  // The frame that takes each late T-CONT's first backlog report
+  target_watching = 1;
+  target_report_frame.delete();
   fork
-    while (watching) begin
-      @(negedge env.vif.clk);
-      if (env.vif.st_valid === 1'b1 && env.vif.st_dbru && !env.vif.st_crc_fail &&
-          env.vif.st_alloc_id % 2 == 1 && env.vif.st_bufocc >= fixed_words + assured_words &&
-          !report_frame.exists(
-              env.vif.st_alloc_id
-          )) begin
-        report_frame[env.vif.st_alloc_id] = (env.vif.fs_strobe === 1'b1) ? env.vif.fs_frame :
-            env.current_frame();
-      end
-    end
+    target_watch_reports(fixed_words + assured_words);
   join_none
 
   env.wait_map_done();
   for (int alloc_id = 1; alloc_id < count; alloc_id += 2) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(12);
-  watching = 0;
+  target_watching = 0;
 
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     bit late = alloc_id % 2;
     int first_map;
     int first_full = -1;
-    if (late && !report_frame.exists(alloc_id)) begin
+    if (late && !target_report_frame.exists(alloc_id)) begin
       env.error($sformatf("no backlog report of Alloc-ID %0d was seen", alloc_id));
       continue;
     end
-    first_map = late ? report_frame[alloc_id] + 1 : env.maps[$].frame - 8;
+    first_map = late ? target_report_frame[alloc_id] + 1 : env.maps[$].frame - 8;
     for (int ahead = 0; ahead < 8; ahead++) begin
       olv_map_result map;
       int data[int];
