@@ -655,7 +655,8 @@ If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus r
 Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 visited all its slots and ended
 with W above 0 and R above 0. For each round, with R and W at its start and the minimum grant G:
 
-* the quantum Q is G when W = 0, and otherwise the larger of ceil(R / W) and G,
+* the quantum Q is G when W = 0, and otherwise the larger of ceil(F / W) and G (sized from the
+  whole frame, not the room left, so that it stays steady from frame to frame),
 * the round visits the slots starting at the resume pointer P and wrapping, N slots.
 
 For each visited eligible slot, with its data words so far x, demand D and maximum M:
@@ -664,7 +665,9 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
   yet in this map and a poll age at least the poll interval is offered a probe of min(G, M) data
   words, made when its cost fits in R. A probe does not change the deficit or the resume pointer.
 * Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
-  w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x).
+  w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x). The one exception is
+  the first slot visited by round 1 when the previous surplus pass ended by cutting that slot
+  (its turn is open) and its deficit is above 0: its allowance is the deficit alone.
 
   * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
     becomes the slot after this one.
@@ -678,9 +681,10 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
 * Otherwise the deficit becomes 0.
 
 The surplus rounds also end the moment R reaches 0. Ending at the first cut slot, and resuming
-there in the next frame, is what keeps every T-CONT within one quantum of its weighted share: the
-slot that the room cut is served first next time, and no slot gathers allowance in a round that
-has no room left for it.
+there in the next frame with its turn still open, is what keeps every T-CONT within one quantum
+of its weighted share: the slot that the room cut is served first next time from what it was
+owed, and no slot gathers allowance in a round that has no room left for it. The turn is open
+from the cut until the next round 1 starts, whatever that round then grants.
 
 A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset and
 carries over between rounds and frames. The round-1 quantum is shown in QUANTUM.

@@ -68,97 +68,99 @@ module olv_dba
 );
 
   // Reset
-  logic rst_sync_n;
+  logic                                          rst_sync_n;
 
   // Frame sequence
-  phase_e                       phase;
-  logic                         phase_start;
-  logic                         strobe;
-  logic                         abandon;
-  logic                         intake_en;
-  logic        [   FrameW-1:0]  frame;
-  map_status_e                  last_map;
-  pass_ctx_t                    pass_ctx;
-  logic        [   CycleW-1:0]  cycle;
+  phase_e                                        phase;
+  logic                                          phase_start;
+  logic                                          strobe;
+  logic                                          abandon;
+  logic                                          intake_en;
+  logic          [        FrameW-1:0]            frame;
+  map_status_e                                   last_map;
+  pass_ctx_t                                     pass_ctx;
+  logic          [        CycleW-1:0]            cycle;
 
   // Configuration outputs
-  logic                         init_done;
-  logic                         cfg_drained;
-  logic                         commit_pending;
-  logic                         commit_done;
-  sched_t                       sched;
-  logic        [MaxProfiles-1:0][WordW-1:0] overhead;
+  logic                                          init_done;
+  logic                                          cfg_drained;
+  logic                                          commit_pending;
+  logic                                          commit_done;
+  sched_t                                        sched;
+  logic          [   MaxProfiles-1:0][WordW-1:0] overhead;
 
   // SRAM requests
-  logic        [     TcReqs-1:0] tc_valid;
-  tc_req_t     [     TcReqs-1:0] tc_req;
-  logic        [     TcReqs-1:0] tc_gnt;
-  logic        [     TcReqs-1:0] tc_rvalid;
-  tc_entry_t                     tc_rdata;
-  logic        [    OnuReqs-1:0] onu_valid;
-  onu_req_t    [    OnuReqs-1:0] onu_req;
-  logic        [    OnuReqs-1:0] onu_gnt;
-  logic        [    OnuReqs-1:0] onu_rvalid;
-  onu_entry_t                    onu_rdata;
+  logic          [        TcReqs-1:0]            tc_valid;
+  tc_req_t       [        TcReqs-1:0]            tc_req;
+  logic          [        TcReqs-1:0]            tc_gnt;
+  logic          [        TcReqs-1:0]            tc_rvalid;
+  tc_entry_t                                     tc_rdata;
+  logic          [       OnuReqs-1:0]            onu_valid;
+  onu_req_t      [       OnuReqs-1:0]            onu_req;
+  logic          [       OnuReqs-1:0]            onu_gnt;
+  logic          [       OnuReqs-1:0]            onu_rvalid;
+  onu_entry_t                                    onu_rdata;
 
   // Intake and hints
-  logic                         rpt_drained;
-  logic                         hint_drained;
-  status_t                      status_in;
-  hint_t                        hint_in;
+  logic                                          rpt_drained;
+  logic                                          hint_drained;
+  status_t                                       status_in;
+  hint_t                                         hint_in;
 
   // Sweeps and surplus rounds
-  logic                         sweep_done;
-  logic        [    WordW-1:0]  room;
-  logic        [WeightSumW-1:0] weight_sum;
-  logic                         shortfall;
-  logic                         resume_valid;
-  logic        [    SlotW-1:0]  resume_slot;
-  logic                         round_start;
-  logic        [          1:0]  round;
-  logic        [    WordW-1:0]  quantum;
-  logic        [    SlotW-1:0]  first_slot;
-  logic                         surplus_done;
-  logic                         quantum_valid;
-  logic        [    WordW-1:0]  quantum_first;
-  logic        [Config.num_onu-1:0] open_vec;
-  logic        [Config.num_onu-1:0] fixed_open_vec;
+  logic                                          sweep_done;
+  logic          [         WordW-1:0]            room;
+  logic          [    WeightSumW-1:0]            weight_sum;
+  logic                                          shortfall;
+  logic                                          resume_valid;
+  logic          [         SlotW-1:0]            resume_slot;
+  logic                                          resume_cut;
+  logic                                          turn_open;
+  logic                                          round_start;
+  logic          [               1:0]            round;
+  logic          [         WordW-1:0]            quantum;
+  logic          [         SlotW-1:0]            first_slot;
+  logic                                          surplus_done;
+  logic                                          quantum_valid;
+  logic          [         WordW-1:0]            quantum_first;
+  logic          [Config.num_onu-1:0]            open_vec;
+  logic          [Config.num_onu-1:0]            fixed_open_vec;
 
   // PLOAMu requests
-  logic        [     OnuW-1:0]  sw_ploam_onu;
-  logic                         sw_ploam_pending;
-  logic                         sw_ploam_charge;
-  logic                         sw_ploam_fixed;
-  logic        [     OnuW-1:0]  pk_ploam_onu;
-  logic                         pk_ploam_charged;
-  logic                         pk_ploam_charged_fixed;
+  logic          [          OnuW-1:0]            sw_ploam_onu;
+  logic                                          sw_ploam_pending;
+  logic                                          sw_ploam_charge;
+  logic                                          sw_ploam_fixed;
+  logic          [          OnuW-1:0]            pk_ploam_onu;
+  logic                                          pk_ploam_charged;
+  logic                                          pk_ploam_charged_fixed;
 
   // Quiet windows
-  quiet_req_t                   qw_req;
-  logic                         apb_qw_valid;
-  quiet_req_t                   apb_qw_req;
-  logic                         apb_qw_done;
-  quiet_status_e                apb_qw_status;
-  quiet_status_e                qw_status;
-  logic        [    WordW-1:0]  prefix;
+  quiet_req_t                                    qw_req;
+  logic                                          apb_qw_valid;
+  quiet_req_t                                    apb_qw_req;
+  logic                                          apb_qw_done;
+  quiet_status_e                                 apb_qw_status;
+  quiet_status_e                                 qw_status;
+  logic          [         WordW-1:0]            prefix;
 
   // Packer to emitter
-  logic                         pk_rec_valid;
-  logic                         pk_rec_ready;
-  record_t                      pk_rec;
-  logic                         pack_done;
-  record_t                      rec;
-  map_status_e                  done_status;
-  logic                         deadline_hit;
-  logic                         map_complete;
-  logic        [   CycleW-1:0]  done_cycle;
+  logic                                          pk_rec_valid;
+  logic                                          pk_rec_ready;
+  record_t                                       pk_rec;
+  logic                                          pack_done;
+  record_t                                       rec;
+  map_status_e                                   done_status;
+  logic                                          deadline_hit;
+  logic                                          map_complete;
+  logic          [        CycleW-1:0]            done_cycle;
 
   // Events
-  events_t                      events_rpt;
-  events_t                      events_hint;
-  events_t                      events_sweep;
-  events_t                      events_pk;
-  events_t                      events_emit;
+  events_t                                       events_rpt;
+  events_t                                       events_hint;
+  events_t                                       events_sweep;
+  events_t                                       events_pk;
+  events_t                                       events_emit;
 
   // Port packing
   assign status_in = '{
@@ -377,6 +379,8 @@ module olv_dba
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
+      .resume_cut    (resume_cut),
+      .turn_open     (turn_open),
       .events        (events_sweep)
   );
 
@@ -395,10 +399,12 @@ module olv_dba
       .shortfall    (shortfall),
       .resume_valid (resume_valid),
       .resume_slot  (resume_slot),
+      .resume_cut   (resume_cut),
       .round_start  (round_start),
       .round        (round),
       .quantum      (quantum),
       .first_slot   (first_slot),
+      .turn_open    (turn_open),
       .done         (surplus_done),
       .quantum_valid(quantum_valid),
       .quantum_first(quantum_first)

@@ -1,11 +1,13 @@
 // Surplus round control
 //
 // At the start of the surplus phase we either skip the rounds (shortfall or no room) or take the
-// room R and weight sum W left by the assured sweep and size the quantum as the larger of
-// ceil(R / W) and the minimum grant, with a sequential divider. Each round is a sweep from the
-// resume pointer, and when it ends the new room and weight sum decide whether another one runs
-// (a round cut short by the room comes back with a weight sum of 0). The sweep moves the resume
-// pointer past every whole surplus grant and onto a cut slot, and the pointer lives across frames.
+// weight sum W left by the assured sweep and size the quantum as the larger of ceil(F / W) and
+// the minimum grant, with a sequential divider. Sizing from the frame rather than the room left
+// keeps the quantum steady from frame to frame, which the fairness bound relies on. Each round is
+// a sweep from the resume pointer, and when it ends the new room and weight sum decide whether
+// another one runs (a round cut short by the room comes back with a weight sum of 0). The sweep
+// moves the resume pointer past every whole surplus grant and onto a cut slot, whose turn stays
+// open so that the next pass serves its deficit before adding a quantum.
 
 module olv_sp
   import olv_pkg::*;
@@ -26,10 +28,12 @@ module olv_sp
     input  logic                    shortfall,
     input  logic                    resume_valid,
     input  logic   [     SlotW-1:0] resume_slot,
+    input  logic                    resume_cut,
     output logic                    round_start,
     output logic   [           1:0] round,
     output logic   [     WordW-1:0] quantum,
     output logic   [     SlotW-1:0] first_slot,
+    output logic                    turn_open,
     output logic                    done,
     output logic                    quantum_valid,
     output logic   [     WordW-1:0] quantum_first
@@ -38,6 +42,7 @@ module olv_sp
   localparam int unsigned RoundW = 2;
   localparam int unsigned DividendW = WeightSumW + 1;
   localparam logic [RoundW-1:0] LastRound = RoundW'(Config.max_rounds - 1);
+  localparam logic [WordW-1:0] FrameWords = WordW'(Config.frame_words);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -49,10 +54,10 @@ module olv_sp
 
   state_e                  state_q;
   logic   [    RoundW-1:0] round_q;
-  logic   [     WordW-1:0] room_q;
   logic   [WeightSumW-1:0] weight_q;
   logic   [     WordW-1:0] quantum_q;
   logic   [     SlotW-1:0] resume_q;
+  logic                    turn_open_q;
   logic                    done_q;
   logic                    quantum_valid_q;
   logic   [     WordW-1:0] quantum_first_q;
@@ -72,8 +77,8 @@ module olv_sp
   assign more_rounds = round_q != LastRound && weight_sum != '0 && room != '0;
   assign leave = abandon || (state_q != StIdle && phase != PhSurplus);
 
-  // Quantum division, ceil(R / W) as floor((R + W - 1) / W)
-  assign dividend = DividendW'(room_q) + DividendW'(weight_q) - DividendW'(1);
+  // Quantum division, ceil(F / W) as floor((F + W - 1) / W)
+  assign dividend = DividendW'(FrameWords) + DividendW'(weight_q) - DividendW'(1);
   assign div_start = state_q == StSize && weight_q != '0;
 
   olv_sp_div #(
@@ -96,7 +101,6 @@ module olv_sp
     if (!rst_n) begin
       state_q <= StIdle;
       round_q <= '0;
-      room_q <= '0;
       weight_q <= '0;
       quantum_q <= '0;
       done_q <= 1'b0;
@@ -116,7 +120,6 @@ module olv_sp
                 quantum_valid_q <= 1'b1;
                 quantum_first_q <= '0;
               end else begin
-                room_q   <= room;
                 weight_q <= weight_sum;
                 round_q  <= '0;
                 state_q  <= StSize;
@@ -147,7 +150,6 @@ module olv_sp
           StRound: begin
             if (sweep_done) begin
               if (more_rounds) begin
-                room_q   <= room;
                 weight_q <= weight_sum;
                 round_q  <= round_q + RoundW'(1);
                 state_q  <= StSize;
@@ -163,12 +165,20 @@ module olv_sp
     end
   end
 
-  // Resume pointer
+  // Resume pointer and open turn
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_q <= '0;
-    end else if (resume_valid) begin
-      resume_q <= resume_slot;
+      turn_open_q <= 1'b0;
+    end else begin
+      if (resume_valid) begin
+        resume_q <= resume_slot;
+      end
+      if (resume_valid) begin
+        turn_open_q <= resume_cut;
+      end else if (round_start) begin
+        turn_open_q <= 1'b0;
+      end
     end
   end
 
@@ -177,6 +187,7 @@ module olv_sp
   assign round = round_q;
   assign quantum = quantum_q;
   assign first_slot = resume_q;
+  assign turn_open = turn_open_q;
   assign done = done_q && !abandon;
   assign quantum_valid = quantum_valid_q;
   assign quantum_first = quantum_first_q;
@@ -212,14 +223,14 @@ module olv_sp
   olv_sp_quotient_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       div_valid |-> ProductW'(div_quotient) * ProductW'(weight_q)
-          <= ProductW'(room_q) + ProductW'(weight_q) - ProductW'(1)
-          && ProductW'(room_q) + ProductW'(weight_q) - ProductW'(1)
+          <= ProductW'(FrameWords) + ProductW'(weight_q) - ProductW'(1)
+          && ProductW'(FrameWords) + ProductW'(weight_q) - ProductW'(1)
           < (ProductW'(div_quotient) + ProductW'(1)) * ProductW'(weight_q));
 
   olv_sp_quantum_floor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_start |-> quantum >= sched.min_grant
-          && (weight_q == '0 || ProductW'(quantum) * ProductW'(weight_q) >= ProductW'(room_q)));
+          && (weight_q == '0 || ProductW'(quantum) * ProductW'(weight_q) >= ProductW'(FrameWords)));
 
   olv_sp_div_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !div_busy);
