@@ -9,7 +9,9 @@
 module olv_seq
   import olv_pkg::*;
 #(
+    // verilator lint_off UNUSEDPARAM
     parameter olv_config_t Config = DefaultConfig
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk,
     input logic rst_n,
@@ -275,37 +277,52 @@ module olv_seq
     endcase
   endfunction
 
+  // Previous cycle
+  phase_e              prev_phase;
+  logic                prev_abandon;
+  logic                prev_accept;
+  logic                prev_intake_en;
+  logic   [FrameW-1:0] prev_fs_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_phase     <= PhInit;
+      prev_abandon   <= 1'b0;
+      prev_accept    <= 1'b0;
+      prev_intake_en <= 1'b0;
+      prev_fs_frame  <= '0;
+    end else begin
+      prev_phase     <= phase;
+      prev_abandon   <= abandon;
+      prev_accept    <= accept;
+      prev_intake_en <= intake_en;
+      prev_fs_frame  <= fs_frame;
+    end
+  end
+
+  logic step_legal;
+
+  assign step_legal = legal_step(prev_phase, phase);
+
   olv_seq_legal_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) phase != $past(
-      phase
-  ) |-> legal_step(
-      $past(phase), phase
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) phase != prev_phase |-> step_legal);
 
   olv_seq_start_on_change_a :
-  assert property (@(posedge clk) disable iff (!rst_n) phase != $past(phase) |-> phase_start);
+  assert property (@(posedge clk) disable iff (!rst_n) phase != prev_phase |-> phase_start);
 
   // A phase restarts in place only after an abandon
   olv_seq_start_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) phase_start && phase == $past(
-      phase
-  ) |-> $past(
-      abandon
-  ) || !$past(
-      rst_n
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_start && phase == prev_phase && phase != PhInit |-> prev_abandon);
 
   olv_seq_intake_en_latch_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(intake_en) |-> intake_en);
+  assert property (@(posedge clk) disable iff (!rst_n) prev_intake_en |-> intake_en);
 
   olv_seq_strobe_a :
-  assert property (@(posedge clk) disable iff (!rst_n) strobe |-> $past(
-      fs_strobe
-  ) && $past(
-      init_done
-  ) && frame == $past(
-      fs_frame
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) strobe == prev_accept);
+
+  olv_seq_frame_load_a :
+  assert property (@(posedge clk) disable iff (!rst_n) strobe |-> frame == prev_fs_frame);
 
   olv_seq_no_phase_in_init_a :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> phase == PhInit);
