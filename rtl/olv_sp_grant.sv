@@ -15,7 +15,6 @@ module olv_sp_grant
 );
 
   logic             fits;
-  logic             want_small;
   logic             avail_small;
   logic [WordW-1:0] size;
   logic             exhausted;
@@ -23,18 +22,16 @@ module olv_sp_grant
   // Room check
   assign fits = room.avail >= offer.want;
 
-  // Below the minimum grant and short of the remaining demand and maximum. The want never
-  // exceeds either remainder, so a grant cut to the room is short of both and only the
-  // minimum grant is compared on that path, which is the one that closes the room loop.
-  assign want_small = offer.want < min_grant && offer.want < offer.rem_demand &&
-      offer.want < offer.rem_max;
+  // The minimum grant only trims a cut. A whole grant is the want even below it, which happens
+  // when an open turn is served from a small deficit alone. A cut grant is below the want and
+  // so below both remainders, which leaves only the minimum grant to compare.
   assign avail_small = room.avail < min_grant;
 
   always_comb begin
     size = '0;
     if (room.room_ok) begin
       if (fits) begin
-        size = want_small ? '0 : offer.want;
+        size = offer.want;
       end else begin
         size = avail_small ? '0 : room.avail;
       end
@@ -67,8 +64,7 @@ module olv_sp_grant
         olv_sp_grant_room_a :
         assert final (grant.data == '0 || (room.room_ok && grant.data <= room.avail));
         olv_sp_grant_minimum_a :
-        assert final (grant.data == '0 || grant.data >= min_grant || grant.data == offer.rem_demand
-            || grant.data == offer.rem_max);
+        assert final (!grant.cut || grant.data == '0 || grant.data >= min_grant);
         olv_sp_grant_want_a : assert final (grant.data <= offer.want);
         olv_sp_grant_whole_a : assert final (grant.cut || grant.data == offer.want);
       end
