@@ -26,11 +26,12 @@ package sp_ref;
     int unsigned deficit;
   } slot_t;
 
-  // One visited slot: x = words, D = demand, M = maximum, w = weight, R = room, G = min_grant
+  // One visited slot: x = words, D = demand, M = maximum, w = weight, R = room, G = min_grant.
+  // The open turn is set for the first slot of round 1 when the last pass was cut at that slot.
   function automatic visit_t visit(input slot_t slot, input int unsigned quantum,
                                    input int unsigned min_grant, input int unsigned poll_interval,
-                                   input bit first_round, input int unsigned room,
-                                   input int unsigned extras);
+                                   input bit first_round, input bit open_turn,
+                                   input int unsigned room, input int unsigned extras);
     visit_t result;
     longint unsigned allowance;
     longint unsigned want;
@@ -65,9 +66,13 @@ package sp_ref;
       return result;
     end
 
-    // DRR want
+    // DRR want, from the deficit alone on an open turn that is still owed words
     result.drr = 1;
-    allowance  = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
+    if (open_turn && slot.deficit > 0) begin
+      allowance = slot.deficit;
+    end else begin
+      allowance = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
+    end
     if (allowance > DeficitMax) allowance = DeficitMax;
     want = allowance;
     if (longint'(want) > left_demand) want = left_demand;
@@ -98,13 +103,13 @@ package sp_ref;
     return result;
   endfunction
 
-  // Round quantum: G when W = 0, otherwise the larger of ceil(R / W) and G
+  // Round quantum: G when W = 0, otherwise the larger of ceil(F / W) and G
   function automatic int unsigned round_quantum(
-      input int unsigned room, input int unsigned weight_sum, input int unsigned min_grant);
+      input int unsigned frame_words, input int unsigned weight_sum, input int unsigned min_grant);
     longint unsigned share;
     if (weight_sum == 0) return min_grant;
-    share = longint'(room) / longint'(weight_sum);
-    if (share * weight_sum < room) share++;
+    share = longint'(frame_words) / longint'(weight_sum);
+    if (share * weight_sum < frame_words) share++;
     return (share > min_grant) ? int'(share) : min_grant;
   endfunction
 

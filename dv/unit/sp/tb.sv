@@ -35,10 +35,12 @@ module tb;
     PopProbe,
     PopOverload,
     PopPlain,
-    PopSpread
+    PopSpread,
+    PopLadder
   } population_e;
 
-  localparam int unsigned NumPopulations = 5;
+  localparam int unsigned NumPopulations = 6;
+  localparam int unsigned LadderSlots = 8;
 
   int unsigned                errors;
   string                      test_name;
@@ -133,6 +135,8 @@ module tb;
     int unsigned room_words;
     int unsigned extras;
     int unsigned picked;
+    int unsigned drr_quantum;
+    bit open_turn;
     slot_t slot;
     visit_t expect_visit;
 
@@ -173,14 +177,32 @@ module tb;
     case ($urandom_range(
         4
     ))
-      0: a_quantum = WordW'(minimum);
-      1: a_quantum = WordW'(WordMax);
+      0: drr_quantum = minimum;
+      1: drr_quantum = WordMax;
       default: begin
         picked = pick_word(minimum);
-        a_quantum = WordW'((picked > minimum) ? picked : minimum);
+        drr_quantum = (picked > minimum) ? picked : minimum;
       end
     endcase
-    a_first = $urandom_range(1) != 0;
+    a_first   = $urandom_range(1) != 0;
+
+    // Open turn of a slot cut in the last pass, often with a deficit below the minimum grant
+    open_turn = 0;
+    if ($urandom_range(3) == 0) begin
+      open_turn = 1;
+      a_first   = 1'b1;
+      case ($urandom_range(
+          3
+      ))
+        0: a_state.deficit = DeficitW'($urandom_range(1, minimum));
+        1: a_state.deficit = '0;
+        default: ;
+      endcase
+      a_deficit = a_state.deficit;
+    end
+
+    // The sweep serves an open turn that is owed words by passing a quantum of 0
+    a_quantum = (open_turn && a_state.deficit != '0) ? '0 : WordW'(drr_quantum);
 
     // Lean towards idle monitor-sourced slots, which the rest rarely makes
     if ($urandom_range(7) == 0) begin
@@ -209,8 +231,8 @@ module tb;
     slot.allocated = a_state.alloc;
     slot.poll_age = a_state.poll_age;
     slot.deficit = a_state.deficit;
-    expect_visit =
-        visit(slot, a_quantum, minimum, a_sched.poll_interval, a_first, room_words, extras);
+    expect_visit = visit(slot, drr_quantum, minimum, a_sched.poll_interval, a_first, open_turn,
+                         room_words, extras);
 
     if (a_offer.probe !== expect_visit.probe || a_offer.eligible !== expect_visit.drr ||
         a_grant.alloc !== expect_visit.alloc || a_grant.data !== WordW'(expect_visit.data) ||
@@ -224,8 +246,8 @@ module tb;
                a_eligible, a_conf.src.name(), a_conf.weight, a_state.demand, a_state.grant,
                a_conf.max_words, a_state.alloc, a_state.poll_age, a_sched.poll_interval,
                a_state.deficit);
-      $display("  Q %0d G %0d first %b R %0d extras %0d", a_quantum, minimum, a_first, room_words,
-               extras);
+      $display("  Q %0d G %0d first %b open %b R %0d extras %0d", drr_quantum, minimum, a_first,
+               open_turn, room_words, extras);
     end
 
     // Kinds of case seen, so that a quiet run is not an empty one
@@ -244,6 +266,13 @@ module tb;
         hits["drr cut below minimum"]++;
       if (expect_visit.cut && room_words < extras) hits["drr cut by extras"]++;
       if (expect_visit.joins) hits["drr joins"]++;
+      if (open_turn && slot.deficit > 0) begin
+        hits["open turn"]++;
+        if (!expect_visit.cut && expect_visit.data < minimum && expect_visit.joins)
+          hits["open turn below minimum"]++;
+        if (expect_visit.cut) hits["open turn cut"]++;
+      end
+      if (open_turn && slot.deficit == 0) hits["open turn without deficit"]++;
     end
     if (!expect_visit.probe && !expect_visit.drr) hits["idle"]++;
   endtask
@@ -262,6 +291,10 @@ module tb;
         "drr cut below minimum",
         "drr cut by extras",
         "drr joins",
+        "open turn",
+        "open turn below minimum",
+        "open turn cut",
+        "open turn without deficit",
         "idle"
     };
     for (int unsigned index = 0; index < ArithCases; index++) begin
@@ -290,10 +323,12 @@ module tb;
   logic                    shortfall;
   logic                    resume_valid;
   logic   [     SlotW-1:0] resume_slot;
+  logic                    resume_cut;
   logic                    round_start;
   logic   [           1:0] round;
   logic   [     WordW-1:0] quantum;
   logic   [     SlotW-1:0] first_slot;
+  logic                    turn_open;
   logic                    done;
   logic                    quantum_valid;
   logic   [     WordW-1:0] quantum_first;
@@ -313,10 +348,12 @@ module tb;
       .shortfall    (shortfall),
       .resume_valid (resume_valid),
       .resume_slot  (resume_slot),
+      .resume_cut   (resume_cut),
       .round_start  (round_start),
       .round        (round),
       .quantum      (quantum),
       .first_slot   (first_slot),
+      .turn_open    (turn_open),
       .done         (done),
       .quantum_valid(quantum_valid),
       .quantum_first(quantum_first)
@@ -328,13 +365,14 @@ module tb;
   end
 
   // Per-slot steps as the sweep uses them
-  tc_conf_t  s_conf;
-  logic      s_eligible;
-  tc_state_t s_state;
-  logic      s_first;
-  sp_offer_t s_offer;
-  room_t     s_room;
-  sp_grant_t s_grant;
+  tc_conf_t              s_conf;
+  logic                  s_eligible;
+  tc_state_t             s_state;
+  logic      [WordW-1:0] s_quantum;
+  logic                  s_first;
+  sp_offer_t             s_offer;
+  room_t                 s_room;
+  sp_grant_t             s_grant;
 
   olv_sp_stage #(
       .Config(TbConfig)
@@ -342,7 +380,7 @@ module tb;
       .conf       (s_conf),
       .eligible   (s_eligible),
       .state      (s_state),
-      .quantum    (quantum),
+      .quantum    (s_quantum),
       .first_round(s_first),
       .sched      (sched),
       .offer      (s_offer)
@@ -384,6 +422,8 @@ module tb;
   int unsigned model_weight;
   int unsigned pass_weight;
   int unsigned model_pointer;
+  bit          model_turn_open;
+  bit          round_turn_open;
   bit          model_shortfall;
 
   // Events seen since the last clear
@@ -407,9 +447,12 @@ module tb;
   int unsigned cut_passes;
   int unsigned drained_passes;
   int unsigned sweep_visits;
+  int unsigned open_turns;
+  int unsigned open_served;
 
   // One cycle: inputs were set before the edge, outputs are looked at after it
   task automatic tick();
+    bit launch;
     @(negedge clk);
     pass_ticks++;
     if (round_start) begin
@@ -426,13 +469,25 @@ module tb;
       errors++;
       $error("resume pointer %0d, expected %0d", first_slot, model_pointer);
     end
+    if (turn_open !== model_turn_open) begin
+      errors++;
+      $error("turn open %b, expected %b", turn_open, model_turn_open);
+    end
+    launch = round_start;
     phase_start = 1'b0;
     sweep_done = 1'b0;
     resume_valid = 1'b0;
+    resume_cut = 1'b0;
     abandon = 1'b0;
     if (pass_active && !aborted && seen_done == 0 && pass_ticks == abandon_tick) begin
       abandon = 1'b1;
       aborted = 1;
+    end
+
+    // An abandon raised now also withdraws the round start, which then closes no turn
+    if (launch && !abandon) begin
+      round_turn_open = model_turn_open;
+      model_turn_open = 0;
     end
   endtask
 
@@ -449,7 +504,7 @@ module tb;
 
   // The per-slot steps on one visit, against the reference result
   task automatic check_visit(input int unsigned slot, input slot_t view, input bit first_round,
-                             input int unsigned extras, input visit_t result);
+                             input bit open_turn, input int unsigned extras, input visit_t result);
     s_conf = '0;
     s_conf.valid = tc_valid[slot];
     s_conf.onu = OnuW'(tc_onu[slot]);
@@ -464,6 +519,7 @@ module tb;
     s_state.poll_age = PollW'(view.poll_age);
     s_state.deficit = DeficitW'(view.deficit);
     s_first = first_round;
+    s_quantum = (open_turn && view.deficit > 0) ? '0 : quantum;
     s_room.room_ok = model_room >= extras;
     s_room.avail = s_room.room_ok ? WordW'(model_room - extras) : '0;
     #1;
@@ -481,6 +537,7 @@ module tb;
     // Idle between visits, as the sweep is, since the quantum and minimum grant move on
     s_eligible = 1'b0;
     s_first = 1'b0;
+    s_quantum = '0;
   endtask
 
   // Charge one allocation to the room
@@ -492,12 +549,49 @@ module tb;
     tc_poll_age[slot] = 0;
   endfunction
 
+  // The ladder meets one tier per round. With weight sums of 64, 16, 4 and 1, the T-CONTs that
+  // go on past a round take about a quarter of the frame in it, so four rounds fit without a cut.
+  function automatic int unsigned ladder_round(input int unsigned rank);
+    return (rank < 4) ? 1 : (rank < 6) ? 2 : (rank < 7) ? 3 : (rank < LadderSlots) ? 4 : 0;
+  endfunction
+
+  function automatic int unsigned ladder_weight(input int unsigned rank);
+    case (ladder_round(
+        rank
+    ))
+      1: return 12;
+      2: return 6;
+      3: return 3;
+      4: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Demand of a ladder slot: its allowances of the rounds before its own, and a little more
+  function automatic int unsigned ladder_demand(input int unsigned rank);
+    int unsigned tier_weight;
+    int unsigned demand;
+    int unsigned last;
+    last = ladder_round(rank);
+    if (last == 0) return 0;
+    demand = $urandom_range(1, 20);
+    for (int unsigned round_index = 1; round_index < last; round_index++) begin
+      tier_weight = 0;
+      for (int unsigned other = 0; other < LadderSlots; other++) begin
+        if (ladder_round(other) >= round_index) tier_weight += ladder_weight(other);
+      end
+      demand += ladder_weight(rank) * round_quantum(FrameWords, tier_weight, min_grant);
+    end
+    if (last == 4 && $urandom_range(3) == 0) demand = WordMax;
+    return demand;
+  endfunction
+
   function automatic void new_population(input population_e kind);
     population = kind;
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
       onu_active[onu] = (kind == PopMixed) ? $urandom_range(5) != 0 : 1;
       onu_overhead[onu] = (kind == PopPlain) ?
-          0 : (kind == PopSpread) ? $urandom_range(8) : $urandom_range(40);
+          0 : (kind == PopSpread || kind == PopLadder) ? $urandom_range(8) : $urandom_range(40);
     end
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_valid[slot] = (kind == PopMixed) ? $urandom_range(7) != 0 : 1;
@@ -509,6 +603,7 @@ module tb;
         PopMixed:  tc_weight[slot] = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 255);
         PopProbe:  tc_weight[slot] = $urandom_range(0, 3);
         PopSpread: tc_weight[slot] = $urandom_range(1, 4);
+        PopLadder: tc_weight[slot] = 0;
         default:   tc_weight[slot] = $urandom_range(1, 8);
       endcase
       tc_max[slot] = (kind == PopMixed || kind == PopProbe) ? pick_word(600) : WordMax;
@@ -516,13 +611,18 @@ module tb;
       tc_poll_age[slot] = slot % 8;
       tc_surplus[slot] = 0;
     end
-    min_grant = (kind == PopMixed) ?
-        $urandom_range(1, 200) : (kind == PopSpread) ? $urandom_range(1, 8) : 16;
+    min_grant = (kind == PopMixed) ? $urandom_range(1, 200) :
+        (kind == PopSpread || kind == PopLadder) ? $urandom_range(1, 8) : 16;
     sched.min_grant = WordW'(min_grant);
     sched.poll_interval = PollW'((kind == PopProbe) ? $urandom_range(1, 4) : 8);
 
     // Demands in steps, so that every round some slots are met and the others go on
     tc_rank.shuffle();
+    if (kind == PopLadder) begin
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        if (ladder_round(tc_rank[slot]) != 0) tc_weight[slot] = ladder_weight(tc_rank[slot]);
+      end
+    end
   endfunction
 
   // Everything the sweeps before the surplus phase leave behind
@@ -562,6 +662,7 @@ module tb;
             0 : ($urandom_range(1) != 0) ? pick_word(300) : $urandom_range(3000);
         PopProbe: tc_demand[slot] = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 400);
         PopSpread: tc_demand[slot] = (tc_rank[slot] + 1) * step;
+        PopLadder: tc_demand[slot] = ladder_demand(tc_rank[slot]);
         default: tc_demand[slot] = WordMax;
       endcase
       if (!eligible(slot)) begin
@@ -570,7 +671,7 @@ module tb;
       end
 
       // Fixed and assured grants
-      if (population != PopPlain && $urandom_range(3) == 0) begin
+      if (population != PopPlain && population != PopLadder && $urandom_range(3) == 0) begin
         words = $urandom_range(tc_demand[slot] < tc_max[slot] ? tc_demand[slot] : tc_max[slot]);
         if (words > 200) words = $urandom_range(200);
         if (words + extras_of(slot) <= model_room) charge(slot, words);
@@ -594,6 +695,7 @@ module tb;
     int unsigned slot;
     int unsigned extras;
     int unsigned next_weight;
+    bit open_turn;
     slot_t view;
     visit_t result;
 
@@ -614,9 +716,24 @@ module tb;
       view.allocated = tc_allocated[slot];
       view.poll_age = tc_poll_age[slot];
       view.deficit = tc_deficit[slot];
-      result = visit(view, round_quantum, min_grant, sched.poll_interval, first_round, model_room,
-                     extras);
-      check_visit(slot, view, first_round, extras, result);
+
+      // Only the first visit of round 1 can find the turn that the last cut left open
+      open_turn = first_round && step == 0 && round_turn_open;
+      if (open_turn) begin
+        open_turns++;
+        if (view.deficit > 0) open_served++;
+      end
+      result = visit(
+          view,
+          round_quantum,
+          min_grant,
+          sched.poll_interval,
+          first_round,
+          open_turn,
+          model_room,
+          extras
+      );
+      check_visit(slot, view, first_round, open_turn, extras, result);
 
       if (result.alloc) begin
         charge(slot, result.data);
@@ -628,8 +745,10 @@ module tb;
       // Resume pointer: past a whole grant, onto a cut slot
       if (result.drr) begin
         model_pointer = result.cut ? slot : (slot + 1) % NumTcont;
-        resume_valid  = 1'b1;
-        resume_slot   = SlotW'(model_pointer);
+        model_turn_open = result.cut;
+        resume_valid = 1'b1;
+        resume_slot = SlotW'(model_pointer);
+        resume_cut = result.cut;
         resume_moves++;
       end
       cut = result.cut;
@@ -690,13 +809,13 @@ module tb;
     end else begin
       more = 1;
       while (more && !aborted) begin
-        expect_quantum = round_quantum(model_room, model_weight, min_grant);
+        expect_quantum = round_quantum(FrameWords, model_weight, min_grant);
         wait_for(seen_round_start, rounds + 1, StartTimeout, "round start");
         if (aborted) break;
         if (seen_round != rounds || seen_quantum_value != expect_quantum) begin
           errors++;
-          $error("round %0d started as round %0d with quantum %0d, expected %0d (R %0d W %0d)",
-                 rounds, seen_round, seen_quantum_value, expect_quantum, model_room, model_weight);
+          $error("round %0d started as round %0d with quantum %0d, expected %0d (W %0d)", rounds,
+                 seen_round, seen_quantum_value, expect_quantum, model_weight);
         end
         if (rounds == 0) begin
           first_quantum = expect_quantum;
@@ -777,10 +896,11 @@ module tb;
              skipped_passes, roomless_passes, aborted_passes);
     $display("rounds: ended by a cut %0d, by room 0 %0d, resume moves %0d, slot visits %0d",
              cut_passes, drained_passes, resume_moves, sweep_visits);
+    $display("rounds: open turns %0d, %0d of them owed words", open_turns, open_served);
     foreach (round_hist[count])
       $display("rounds: %0d rounds in %0d passes", count, round_hist[count]);
     if (skipped_passes == 0 || roomless_passes == 0 || aborted_passes == 0 || resume_moves == 0 ||
-        cut_passes == 0 || drained_passes == 0 || round_hist[1] == 0 ||
+        cut_passes == 0 || drained_passes == 0 || open_served == 0 || round_hist[1] == 0 ||
         round_hist[MaxRounds] == 0) begin
       errors++;
       $error("rounds: some kind of pass never ran");
@@ -788,10 +908,10 @@ module tb;
   endtask
 
   // Surplus of every T-CONT in every window of FairFrames frames against its weighted share.
-  // A frame's share of a T-CONT is the surplus given in that frame times its weight over the
-  // round-1 weight sum W, or 0 when it is not in W. Shares and grants are summed over the window,
-  // and their difference is compared with one quantum of the T-CONT: its weight times the largest
-  // round-1 quantum of the window.
+  // A frame's share of a T-CONT is the surplus given to all T-CONTs in that frame times its
+  // weight over the round-1 weight sum W, or 0 when it is not in W. Shares and grants are summed
+  // over the window, and their difference is compared with one quantum of the T-CONT: its weight
+  // times the largest round-1 quantum of the window.
   task automatic run_fairness(input population_e kind, input string label,
                               output real worst_quanta);
     int unsigned first_quantum;
@@ -806,6 +926,7 @@ module tb;
     longint unsigned got;
     real share;
     real deviation;
+    int unsigned served_before;
     int unsigned worst_slot;
     int unsigned worst_start;
     int unsigned worst_quantum;
@@ -815,6 +936,7 @@ module tb;
 
     new_population(kind);
     run_total = 0;
+    served_before = open_served;
     for (int unsigned frame = 0; frame < FairRun; frame++) begin
       earlier = tc_surplus;
       surplus_pass(0, first_quantum, ran_out);
@@ -880,7 +1002,12 @@ module tb;
         end
       end
     end
-    $display("fairness %s: %0d frames, windows of %0d", label, FairRun, FairFrames);
+    $display("fairness %s: %0d frames, windows of %0d, %0d open turns owed words", label, FairRun,
+             FairFrames, open_served - served_before);
+    if (open_served == served_before) begin
+      errors++;
+      $error("fairness %s: no open turn was served", label);
+    end
     $display("fairness %s: worst %0.2f quanta, slot %0d weight %0d, frames %0d to %0d: %0d %s",
              label, worst_quanta, worst_slot, tc_weight[worst_slot], worst_start,
              worst_start + FairFrames - 1, worst_got, "words");
@@ -920,12 +1047,18 @@ module tb;
     shortfall = 1'b0;
     resume_valid = 1'b0;
     resume_slot = '0;
+    resume_cut = 1'b0;
     s_conf = '0;
     s_eligible = 1'b0;
     s_state = '0;
     s_first = 1'b0;
+    s_quantum = '0;
     s_room = '0;
     model_pointer = 0;
+    model_turn_open = 0;
+    round_turn_open = 0;
+    open_turns = 0;
+    open_served = 0;
     pass_active = 0;
     skipped_passes = 0;
     roomless_passes = 0;
