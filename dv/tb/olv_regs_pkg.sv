@@ -1,4 +1,4 @@
-// Register offsets and fields of Olivet-DBA as software sees them
+// Register offsets and fields of Olivet-DBA, the values of the C register header
 
 package olv_regs_pkg;
 

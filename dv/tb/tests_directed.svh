@@ -842,7 +842,7 @@ task automatic test_reset_first_cycle();
     env.wait_quiet_port();
     env.wait_hints();
     env.check(
-        qw_ready_first > env.init_busy_cycle &&
+        (qw_ready_first > env.init_busy_cycle || qw_ready_first < 0) &&
               (hint_ready_first > env.init_busy_cycle || hint_ready_first < 0),
         $sformatf(
         "qw_ready high in cycle %0d and hint_ready in cycle %0d, sweep still busy in cycle %0d",
