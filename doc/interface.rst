@@ -671,10 +671,10 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
 
   * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
     becomes the slot after this one.
-  * Otherwise the slot is cut: g is 0 when R is below the extras and min(want, R - extras)
-    otherwise, and it becomes 0 if it is below G and below both D - x and M - x. A grant above 0
-    is an allocation. P becomes this slot, and the surplus rounds end here: no further slot is
-    visited and no further round runs.
+  * Otherwise the slot is cut: g is 0 when R is below the extras, and otherwise the lesser of
+    R - extras and the want less G; a g below G becomes 0. So a cut always leaves at least G
+    owed. A grant above 0 is an allocation. P becomes this slot, and the surplus rounds end here:
+    no further slot is visited and no further round runs.
 
   The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise. The slot joins W of
   the next round when D - x - g and M - x - g are both above 0.

@@ -15,25 +15,27 @@ module olv_sp_grant
 );
 
   logic             fits;
-  logic             avail_small;
+  logic [WordW-1:0] owed_cap;
+  logic [WordW-1:0] cut_size;
   logic [WordW-1:0] size;
   logic             exhausted;
 
   // Room check
   assign fits = room.avail >= offer.want;
 
-  // The minimum grant only trims a cut. A whole grant is the want even below it, which happens
-  // when an open turn is served from a small deficit alone. A cut grant is below the want and
-  // so below both remainders, which leaves only the minimum grant to compare.
-  assign avail_small = room.avail < min_grant;
+  // A cut keeps at least one minimum grant owed, so the open turn that follows never has to
+  // serve less than the minimum grant. A cut grant is below the want and so below both
+  // remainders, which leaves only the minimum grant to compare.
+  assign owed_cap = (offer.want > min_grant) ? offer.want - min_grant : '0;
+  assign cut_size = (room.avail < owed_cap) ? room.avail : owed_cap;
 
   always_comb begin
     size = '0;
     if (room.room_ok) begin
       if (fits) begin
         size = offer.want;
-      end else begin
-        size = avail_small ? '0 : room.avail;
+      end else if (cut_size >= min_grant) begin
+        size = cut_size;
       end
     end
   end

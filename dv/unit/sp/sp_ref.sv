@@ -82,12 +82,13 @@ package sp_ref;
       grant = want;
     end else begin
       result.cut = 1;
-      if (room < extras) begin
+      // A cut leaves at least a minimum grant owed, so the open turn never serves less
+      if (room < extras || want < 2 * longint'(min_grant)) begin
         grant = 0;
       end else begin
-        grant = (want < room - extras) ? want : room - extras;
+        grant = (want - min_grant < room - extras) ? want - min_grant : room - extras;
       end
-      if (grant < min_grant && longint'(grant) < left_demand && longint'(grant) < left_max) begin
+      if (grant < min_grant) begin
         grant = 0;
       end
     end

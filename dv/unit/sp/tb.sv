@@ -268,8 +268,6 @@ module tb;
       if (expect_visit.joins) hits["drr joins"]++;
       if (open_turn && slot.deficit > 0) begin
         hits["open turn"]++;
-        if (!expect_visit.cut && expect_visit.data < minimum && expect_visit.joins)
-          hits["open turn below minimum"]++;
         if (expect_visit.cut) hits["open turn cut"]++;
       end
       if (open_turn && slot.deficit == 0) hits["open turn without deficit"]++;
@@ -292,7 +290,6 @@ module tb;
         "drr cut by extras",
         "drr joins",
         "open turn",
-        "open turn below minimum",
         "open turn cut",
         "open turn without deficit",
         "idle"
