@@ -20,7 +20,11 @@
 //   env.reg_read(addr, data, pslverr), env.reg_write(addr, data, pslverr)
 //   env.read_map_cycles(last, highest)  the MAP_CYCLES fields
 //   env.check_counters(), env.check_cmd_result(), env.check_tcont(alloc_id), env.check_onu(onu),
-//   env.check_frame_reg(), env.check_quantum(), env.resync_deficits()
+//   env.check_frame_reg(), env.check_quantum(), env.check_irq(enable), env.check_map_cycles(),
+//   env.check_live_regs()
+//   env.resync_deficits()               after a fallback map or a map the model cannot predict
+//   env.run_frames_resync(count)        the same after each of count frames
+//   env.force_strobe(delay)             the next strobe comes early
 //
 //   env.traffic(alloc_id, kind, words)  per-frame arrivals of a T-CONT (olv_traffic_e)
 //   env.population.get(alloc_id)        the T-CONT's queue, served words, mute and force_dbru
@@ -1509,13 +1513,36 @@ package olv_env_pkg;
             "QUIET_RESULT %0d, expected %0d", apb_status, apb_quiet_expected));
     endtask
 
-    // After a deadline miss the surplus state depends on cycle timing: copy it into the model
+    task run_frames_resync(int count);
+      repeat (count) begin
+        run_frames(1);
+        resync_deficits();
+      end
+    endtask
+
+    // After a fallback map or a pass the model cannot predict, the surplus state depends on cycle
+    // timing, so we copy the deficits and the resume pointer into the model
     task resync_deficits();
       int unsigned value;
       int unsigned status;
       bit pslverr;
-      wait_map_done();
-      if (open_map.status != 2) return;
+
+      // The pass is over at map_done, or some cycles after a deadline abort with no fallback map
+      while (open_map == null) @(negedge vif.clk);
+      forever begin
+        if (open_map.done_cycle >= 0) break;
+        if (open_map.abort_cycles.size() > 0 &&
+            now - last_strobe_cycle > open_map.abort_cycles[0] + 200) begin
+          break;
+        end
+        if (now - last_strobe_cycle >= cfg.frame_words - 64) break;
+        @(negedge vif.clk);
+      end
+      if (open_map.predictable && open_map.status == 1) return;
+      if (commit_armed) begin
+        error("deficits cannot be read back while a COMMIT is queued");
+        return;
+      end
       if (downstream.next_strobe - now < 12 * population.tconts.size() + 100) begin
         error("no room left in the frame to read back the deficits");
         return;

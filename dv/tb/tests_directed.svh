@@ -557,7 +557,7 @@ task automatic test_deadline_fallback();
   env.param_set(ParamDeadline, DeadlineReset * env.cfg.frame_words / 38880);
   env.commit();
   env.cfg.ready_percent = 100;
-  env.run_frames(6);
+  env.run_frames_resync(6);
   env.check_counters();
   env.check_frame_reg();
 endtask
@@ -580,7 +580,8 @@ task automatic test_strobe_early();
   wait_offset(10);
   env.force_strobe(20 + $urandom_range(20, 0));
   env.run_frames(1);
-  env.run_frames(1);
+  env.resync_deficits();
+  env.run_frames_resync(3);
 
   // After the first records, during the pack
   env.cfg.ready_percent = 10;
@@ -588,7 +589,8 @@ task automatic test_strobe_early();
   env.force_strobe(8);
   env.run_frames(1);
   env.cfg.ready_percent = 100;
-  env.run_frames(5);
+  env.resync_deficits();
+  env.run_frames_resync(4);
 
   // After map_done: a short frame with a complete map
   env.wait_map_done();
@@ -671,6 +673,8 @@ task automatic test_weight_change_surplus();
     env.tcont_set(alloc_id, alloc_id % 8, SourceReport, 0, 10 << 8, 3000,
                   1 + (change * 7 + alloc_id) % 9);
     env.commit();
+    $display("weight of T-CONT %0d set to %0d in cycle %0d of frame %0d", alloc_id,
+             1 + (change * 7 + alloc_id) % 9, env.now - env.last_strobe_cycle, env.current_frame());
     env.check(env.open_map.first_record_cycle < 0, "weight change pushed after the pack began");
     env.run_frames(2);
   end
