@@ -42,30 +42,32 @@ task automatic target_provision(int count, int fixed_words, int assured_words, i
   env.commit();
 endtask
 
-// Records at one per cycle over the first `cycles` cycles of the frame,
-// cycling through the Alloc-IDs with a backlog report each
-function automatic void target_dense_intake(int count, int cycles);
-  for (int cycle = 1; cycle <= cycles; cycle++) begin
-    env.inject_status(cycle % count, env.current_frame(), 1, TargetBacklogBufocc, 0, 0, cycle);
+// The densest intake the framer can send: one record per allocation of the
+// map in force, every T-CONT allocated, back to back from the strobe on,
+// over the commit phase and the fixed sweep. Each carries a backlog report.
+function automatic void target_dense_intake(int count);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    env.inject_status(alloc_id, env.current_frame(), 1, TargetBacklogBufocc, 0, 0, 1 + alloc_id);
   end
 endfunction
 
-// Every T-CONT backlogged, a commit pending at each measured strobe and a
-// record in every cycle of the pass: the map must end within 30,000 cycles
+// Every T-CONT backlogged, a commit pending at each measured strobe and the
+// densest intake: the map must end within 30,000 cycles
 task automatic test_worst_case();
   int count = env.cfg.num_tcont;
   int highest = 0;
   int measured = 0;
-  int intake_cycles = TargetMapCycles;
-
-  // The injected records and the ones of the bursts must drain within the frame
-  if (intake_cycles > env.cfg.frame_words - 2 * count - 200)
-    intake_cycles = env.cfg.frame_words - 2 * count - 200;
   env.cfg.watchdog_cycles = 30 * longint'(env.cfg.frame_words);
   env.start();
   target_provision(count, 4, 8, 4, 8);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(6);
+
+  // From here the injected records stand in for those of the bursts
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    olv_tcont tcont = env.population.get(alloc_id);
+    tcont.mute = 1;
+  end
 
   for (int frame = 0; frame < 6; frame++) begin
     int last;
@@ -77,7 +79,7 @@ task automatic test_worst_case();
                   1 + (frame + 1) % 4);
     env.commit();
     env.run_frames(1);
-    target_dense_intake(count, intake_cycles);
+    target_dense_intake(count);
 
     env.wait_map_done();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
