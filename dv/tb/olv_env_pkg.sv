@@ -962,6 +962,12 @@ package olv_env_pkg;
       model.status(block_frame, vif.st_alloc_id, vif.st_frame, vif.st_dbru, vif.st_bufocc,
                    vif.st_crc_fail, vif.st_words);
       status_frame[int'(vif.st_alloc_id)] = block_frame;
+      if (verbose) begin
+        $display(
+            "[%0d] status record: Alloc-ID %0d, frame %0d, DBRu %b, occupancy %0d, CRC fail %b, %0d words, cycle %0d of frame %0d",
+            now, vif.st_alloc_id, vif.st_frame, vif.st_dbru, vif.st_bufocc, vif.st_crc_fail,
+            vif.st_words, now - last_strobe_cycle, block_frame);
+      end
     endfunction
 
     function void sample_hint_port();

@@ -909,10 +909,14 @@ endtask
 task automatic random_event(olv_random_plan plan, int alloc_ids[$], int mean_words);
   int status;
   int alloc_id;
+  int kind;
   alloc_id = alloc_ids[$urandom_range(alloc_ids.size()-1, 0)];
-  case ($urandom_range(
-      11, 0
-  ))
+  kind = $urandom_range(11, 0);
+  if (env.verbose) begin
+    $display("[%0d] random event %0d, T-CONT %0d, cycle %0d of frame %0d", env.now, kind, alloc_id,
+             env.now - env.last_strobe_cycle, env.current_frame());
+  end
+  case (kind)
     0:  random_tcont(alloc_id, plan.onus, mean_words);
     1:  env.tcont_del(alloc_id);
     2:  env.onu_set($urandom_range(plan.onus - 1, 0), $urandom_range(3, 0), $urandom_range(1, 0));
