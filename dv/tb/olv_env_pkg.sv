@@ -314,11 +314,6 @@ package olv_env_pkg;
       end
     endfunction
 
-    function bit idle(longint now, int window);
-      if (ready.size() > 0) return 0;
-      foreach (due[cycle]) if (cycle <= now + window) return 0;
-      return 1;
-    endfunction
   endclass
 
   // One map as the downstream framer saw it
@@ -340,7 +335,6 @@ package olv_env_pkg;
     olv_test_cfg cfg;
     int next_frame;
     longint next_strobe;
-    longint ready_low_until = 0;
     model_rec_t collected[$];
 
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
@@ -361,7 +355,7 @@ package olv_env_pkg;
       end else begin
         vif.fs_strobe <= 1'b0;
       end
-      ready = (now + 1 >= ready_low_until) && ($urandom_range(99, 0) < cfg.ready_percent);
+      ready = ($urandom_range(99, 0) < cfg.ready_percent);
       vif.rec_ready <= ready;
     endfunction
 
@@ -383,14 +377,13 @@ package olv_env_pkg;
     olv_quiet_t pending[$];
     bit busy;
     olv_quiet_t current;
-    longint blocked_until = 0;
 
     function new(virtual olv_dba_if vif);
       this.vif = vif;
     endfunction
 
-    function void drive(longint now, bit allowed);
-      if (!busy && pending.size() > 0 && allowed && now + 1 >= blocked_until) begin
+    function void drive(bit allowed);
+      if (!busy && pending.size() > 0 && allowed) begin
         current = pending.pop_front();
         busy = 1;
       end
@@ -489,8 +482,6 @@ package olv_env_pkg;
     // APB quiet requests
     longint apb_quiet_cycle = -100;
     int apb_quiet_expected = 0;
-    bit apb_quiet_issued = 0;
-    bit port_quiet_checked = 0;
     int port_quiet_expected[$];
 
     // Checks
@@ -505,7 +496,6 @@ package olv_env_pkg;
     int hint_ready_low = 0;
     int hint_ready_low_longest = 0;
     longint quiet_port_done = 0;
-    longint hint_port_done = 0;
     bit hold_inputs = 0;
     bit verbose = 0;
 
@@ -711,7 +701,7 @@ package olv_env_pkg;
       downstream.drive(now);
       // No record in the cycle of the first strobe, which may or may not take it
       upstream.drive(now, init_known && !running && downstream.next_strobe == now + 1);
-      activation.drive(now, !hold_inputs);
+      activation.drive(!hold_inputs);
       du.drive(!hold_inputs);
     endfunction
 
@@ -983,7 +973,6 @@ package olv_env_pkg;
       if (vif.hint_valid === 1'b1 && vif.hint_ready === 1'b1) begin
         model.hint(block_frame, vif.hint_alloc_id, vif.hint_offset, vif.hint_words);
         du.busy = 0;
-        hint_port_done = now;
       end
     endfunction
 
@@ -1021,8 +1010,7 @@ package olv_env_pkg;
         end
         apb_quiet_expected = model.quiet(block_frame, item.wdata[3:0], item.wdata[31:16], 1);
         note_window(apb_quiet_expected, item.wdata[3:0], item.wdata[31:16]);
-        apb_quiet_cycle  = now;
-        apb_quiet_issued = 1;
+        apb_quiet_cycle = now;
       end else if (item.addr == RegPloamReq) begin
         bit expected;
         expected = model.ploam_req(block_frame, item.wdata[7:0]);
