@@ -34,7 +34,7 @@ module olv_rpt_demand
   logic [WordW-1:0] sent;
 
   always_comb begin
-    unique case (ctx.last_map)
+    case (ctx.last_map)
       MapNormal:   sent = state.grant;
       MapFallback: sent = state.grant_fixed;
       default:     sent = '0;

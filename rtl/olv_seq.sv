@@ -98,7 +98,7 @@ module olv_seq
       phase_d = target_q;
       start_d = 1'b1;
     end else begin
-      unique case (phase_q)
+      case (phase_q)
         PhInit: begin
           if (init_done) begin
             phase_d = PhIdle;
@@ -262,7 +262,7 @@ module olv_seq
   // Assertions
 `ifndef SYNTHESIS
   function automatic logic legal_step(input phase_e from, input phase_e to);
-    unique case (from)
+    case (from)
       PhInit:     return to inside {PhIdle, PhDrain};
       PhIdle:     return to == PhDrain;
       PhDrain:    return to inside {PhCommit, PhFixed, PhDone};
