@@ -278,7 +278,7 @@ and the FALLBACK counter counts. If the fixed sweep has not finished by cycle D,
 is sent.
 
 A strobe that arrives before ``map_done`` of the current map (normal or fallback) abandons it:
-``map_abort`` is asserted in the cycle after the strobe, the MAP_LOST counter counts, and the
+``map_abort`` is asserted within two cycles after the strobe, the MAP_LOST counter counts, and the
 outcome of that map is none. If the strobe arrives during the commit phase, the commit sweep
 finishes first, so a commit is never applied in part, and the next pass starts after it.
 
@@ -758,8 +758,8 @@ Schedule hints
 In the co build a hint names an Alloc-ID, an offset k and a word count. Accepted in frame n with
 k from 2 to 4, it is stored for map n+k in one of four stores per slot, chosen by n+k modulo 4,
 replacing any hint there. Any other offset counts in HINT_REJECT and stores nothing. The assured
-sweep of map n+k consumes it (see `Assured sweep`_). ``hint_ready`` is high whenever the block is
-initialized, except for at most a few cycles under hint traffic at one per cycle. A hint's effect
+sweep of map n+k consumes it (see `Assured sweep`_). ``hint_ready`` is high from the first strobe
+after initialization on, except for at most a few cycles under hint traffic at one per cycle. A hint's effect
 on the demand lasts until the next report reconciles it, so a hint that overshoots the later
 report leaves a demand of 0, never a negative one.
 
@@ -779,8 +779,9 @@ block leaves reset two cycles after ``rst_n`` rises. Reset returns every registe
 abandons any map in progress without ``map_abort``, clears the quiet-window and PLOAMu tables and
 starts the initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to
 its reset state. While reset is asserted ``pready`` is low. During the initialization sweep APB
-accesses complete normally and commands queue, ``qw_ready`` and ``hint_ready`` are low, records
-are ignored and strobes produce no map. STATUS bit 0 is set when the sweep ends. The first strobe
+accesses complete normally and commands queue, records are ignored and strobes produce no map.
+``qw_ready`` and ``hint_ready`` stay low until the first strobe after initialization, because the
+frame that a request belongs to is known only from then on. STATUS bit 0 is set when the sweep ends. The first strobe
 after that loads the frame number and starts a pass, whose previous map outcome is none.
 
 Invariants
