@@ -24,7 +24,10 @@ while [ $# -gt 0 ]; do
     --sim) sim=$2; shift 2 ;;
     --stubs) stubs=$2; shift 2 ;;
     --list) list=$2; shift 2 ;;
-    --one) one=("$2" "$3" "$4" "${5:-}"); shift 5 ;;
+    --one)
+      one=("${2:-}" "${3:-}" "${4:-}" "${5:-}")
+      shift $(($# < 5 ? $# : 5))
+      ;;
     *) echo "run_tests: unknown option $1" >&2; exit 2 ;;
   esac
 done
