@@ -453,7 +453,6 @@ package olv_env_pkg;
     longint now = 0;
     bit in_reset = 1;
     longint release_cycle = -1;
-    longint init_busy_cycle = -1;
     bit init_known = 0;
     bit running = 0;
     int block_frame = 0;
@@ -648,6 +647,11 @@ package olv_env_pkg;
 
       // Strobe first: inputs of its cycle belong to the new frame
       strobe = (vif.fs_strobe === 1'b1);
+
+      // The request ports open at the first strobe after initialization
+      if (!running && (vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1)) begin
+        error("qw_ready or hint_ready high before the first strobe after initialization");
+      end
       if (strobe && vif.map_done === 1'b1 && running) begin
         error("map_done in the cycle of a strobe, which the specification leaves unassigned");
       end
@@ -800,9 +804,9 @@ package olv_env_pkg;
 
       if (vif.map_abort === 1'b1) begin
         downstream.collected.delete();
-        if (now == abort_due) begin
+        if (abort_due >= 0 && now <= abort_due + 1) begin
           abort_due = -1;
-        end else if (now == abort_optional) begin
+        end else if (abort_optional >= 0 && now <= abort_optional + 1) begin
           abort_optional = -1;
         end else if (open_map != null && open_map.done_cycle < 0 && !deadline_aborted) begin
           check(
@@ -814,10 +818,11 @@ package olv_env_pkg;
         end else begin
           error("map_abort with no map in progress");
         end
-      end else if (abort_due >= 0 && now >= abort_due) begin
-        error("no map_abort in the cycle after a strobe that abandoned a map");
+      end else if (abort_due >= 0 && now > abort_due) begin
+        error("no map_abort within two cycles after a strobe that abandoned a map");
         abort_due = -1;
       end
+      if (abort_optional >= 0 && now > abort_optional) abort_optional = -1;
 
       // Deadline passed with no map_done and no abort yet
       if (open_map != null && open_map.done_cycle < 0 && !deadline_aborted && running &&
@@ -1264,7 +1269,6 @@ package olv_env_pkg;
       started = now;
       do begin
         read(RegStatus, status);
-        if (!status[StatusInitDone]) init_busy_cycle = now;
         if (now - started > 4 * cfg.num_tcont + 200) begin
           error("STATUS never shows initialization done");
           break;

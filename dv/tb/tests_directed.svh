@@ -801,8 +801,6 @@ endtask
 task automatic test_reset_first_cycle();
   olv_apb_item item;
   longint released;
-  longint qw_ready_first;
-  longint hint_ready_first;
   env.start();
   provision_mixed(10);
   env.run_frames(3);
@@ -826,18 +824,7 @@ task automatic test_reset_first_cycle();
     env.quiet_port(3, 200);
     if (env.cfg.co) env.hint(5, 2, 100);
 
-    // Until the sweep ends, nothing is taken on the quiet and hint ports
-    qw_ready_first   = -1;
-    hint_ready_first = -1;
-    fork
-      begin
-        while (!env.init_known) begin
-          @(negedge env.vif.clk);
-          if (env.vif.qw_ready === 1'b1 && qw_ready_first < 0) qw_ready_first = env.now + 1;
-          if (env.vif.hint_ready === 1'b1 && hint_ready_first < 0) hint_ready_first = env.now + 1;
-        end
-      end
-    join_none
+    // The environment checks that the quiet and hint ports stay closed until the first strobe
     while (!item.done) @(negedge env.vif.clk);
     env.check(item.setup_cycle == released + 2, "APB access not in the first cycle out of reset");
     if (!item.write)
@@ -845,15 +832,6 @@ task automatic test_reset_first_cycle();
     env.wait_init();
     env.wait_quiet_port();
     env.wait_hints();
-    env.check(
-        (qw_ready_first > env.init_busy_cycle || qw_ready_first < 0) &&
-              (hint_ready_first > env.init_busy_cycle || hint_ready_first < 0),
-        $sformatf(
-        "qw_ready high in cycle %0d and hint_ready in cycle %0d, sweep still busy in cycle %0d",
-        qw_ready_first,
-        hint_ready_first,
-        env.init_busy_cycle
-        ));
     env.check_counters();
     provision_mixed(10);
     env.run_frames(4);
