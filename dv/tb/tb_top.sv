@@ -87,6 +87,7 @@ module tb;
 
   `include "tests_directed.svh"
   `include "tests_targets.svh"
+  `include "tests_review.svh"
 
   initial begin
     string name;
@@ -101,6 +102,7 @@ module tb;
 
     run_directed_test(name, matched);
     if (!matched) run_target_test(name, matched);
+    if (!matched) run_review_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
