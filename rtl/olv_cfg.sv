@@ -432,8 +432,9 @@ module olv_cfg
       pwdata
   ));
 
+  // The reset is in the antecedent rather than a disable, because it releases on a clock edge
   olv_cfg_apb_no_wait_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  assert property (@(posedge clk) rst_n && psel && penable |-> pready);
 
   olv_cfg_apb_error_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
