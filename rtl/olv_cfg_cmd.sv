@@ -1,11 +1,11 @@
 // Command queue, command engine and the configuration sweeps
 //
-// Commands wait in a queue and run one at a time on the lowest-priority SRAM ports, as
-// read-modify-writes of the shadow lanes. A COMMIT at the head holds back everything behind it
-// until its commit phase, or until the drain retires it because a later armed COMMIT will do the
-// same work. The commit sweep copies every shadow lane to its live lane with reads and writes
-// interleaved on the sweep ports, and resets the state of a slot whose identity changes. After
-// reset the same ports write every slot to its reset state before any command runs.
+// Commands wait in a queue and run one at a time on the lowest-priority SRAM ports as
+// read-modify-writes of the shadow lanes, and a COMMIT at the head holds back everything behind it
+// until its commit phase (or until the drain retires it in favour of a later armed COMMIT). The
+// commit sweep copies every shadow lane to its live lane with reads and writes interleaved on the
+// sweep ports, resetting the state of a slot whose identity changes. After reset the same ports
+// write every slot to its reset state before any command runs.
 
 module olv_cfg_cmd
   import olv_pkg::*;
@@ -237,7 +237,7 @@ module olv_cfg_cmd
   logic                                    commit_retire;
   logic                                    op_legal;
 
-  // Engine
+  // Engine state
   eng_state_e                              eng_state;
   eng_state_e                              eng_next;
   cmd_t                                    active;
@@ -252,7 +252,7 @@ module olv_cfg_cmd
   logic                                    load_param;
   logic                                    load_overhead;
 
-  // Sweeps
+  // Sweep state
   logic                                    init_active;
   logic                                    init_writes_done;
   logic       [    SettleW-1:0]            settle;
