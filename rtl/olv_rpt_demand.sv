@@ -156,15 +156,20 @@ module olv_rpt_demand
 
   // Assertions
 `ifndef SYNTHESIS
+  // Inputs are X until the sweep's first read returns, so the checks wait for known inputs
   always_comb begin
-    olv_rpt_demand_one_drop_a : assert final ($onehot0({drop_unprov, drop_late, drop_not_report}));
+    if (!$isunknown({conf, state, rec, ctx, min_grant})) begin
+      olv_rpt_demand_one_drop_a :
+      assert final ($onehot0({drop_unprov, drop_late, drop_not_report}));
 
-    olv_rpt_demand_record_fate_a : assert final (!rec.valid || usable || drop_unprov || drop_late);
+      olv_rpt_demand_record_fate_a :
+      assert final (!rec.valid || usable || drop_unprov || drop_late);
 
-    olv_rpt_demand_idle_source_a :
-    assert final (conf.valid && (src_report || src_monitor) || state_o.demand == '0);
+      olv_rpt_demand_idle_source_a :
+      assert final (conf.valid && (src_report || src_monitor) || state_o.demand == '0);
 
-    olv_rpt_demand_age_a : assert final (32'(state_o.rpt_age) <= MaxAge || state_o.demand == '0);
+      olv_rpt_demand_age_a : assert final (32'(state_o.rpt_age) <= MaxAge || state_o.demand == '0);
+    end
   end
 `endif
 

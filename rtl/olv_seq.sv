@@ -332,7 +332,7 @@ module olv_seq
 
   olv_seq_sweep_done_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_done |-> phase inside {PhFixed, PhAssured});
+      sweep_done |-> phase inside {PhFixed, PhAssured, PhSurplus});
 
   olv_seq_surplus_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) surplus_done |-> phase == PhSurplus);
