@@ -703,7 +703,8 @@ PLOAMu requests
 ~~~~~~~~~~~~~~~
 
 A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
-request for an ONU that already has one is merged with it. A request is pending for a pass when
+request for an ONU that already has one is merged with it. A write whose access phase falls in a
+strobe's cycle is judged against the table as it was before that strobe retired any entry. A request is pending for a pass when
 it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
 the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
 removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
@@ -768,8 +769,10 @@ State reset
 
 After a reset and wherever a commit changes a slot's identity, the slot's state is: demand 0,
 report age 0, poll age equal to the slot's three low bits (so that T-CONTs provisioned together
-are first polled in different frames), fractions, deficit and history 0, no grant, no stored
-record and no stored hint.
+are first polled in different frames), fractions, deficit and history 0, and no grant. After a
+reset the slot also holds no stored record and no stored hint. A commit leaves stored records and
+hints alone: they are checked against the live Alloc-ID when they are consumed, so a record or
+hint for a former T-CONT of the slot is dropped there.
 
 Reset and initialization
 ------------------------

@@ -87,7 +87,10 @@ module olv_cfg_cmd
   localparam int unsigned SettleCycles = ReadLatency + 1;
   localparam int unsigned SettleW = 2;
   localparam int unsigned PollPhaseW = 3;
-  localparam logic [TcLanes-1:0] ResetLanes = TcLanes'(~((1 << LaneShadow) | (1 << LaneLive)));
+  // A slot whose identity changes gets a fresh state lane only. Its status and hint lanes may
+  // already hold a record or hint accepted in this frame, which the sweeps check against the live
+  // Alloc-ID when they consume it, so the commit leaves them to their own writers.
+  localparam logic [TcLanes-1:0] ResetLanes = TcLanes'(1 << LaneState);
 
   typedef enum logic [OpW-1:0] {
     OpNone       = 4'd0,

@@ -618,8 +618,6 @@ module tb;
           m_shadow[slot].alloc_id != m_live[slot].alloc_id ||
           m_shadow[slot].onu != m_live[slot].onu || m_shadow[slot].src != m_live[slot].src) begin
         m_state[slot] = m_reset_state(slot);
-        m_stat[slot]  = '0;
-        m_hint[slot]  = '0;
       end
       m_live[slot] = m_shadow[slot];
     end
