@@ -198,7 +198,7 @@ module olv_cfg
   always_comb begin
     hit = 1'b1;
     read_value = '0;
-    unique case (paddr)
+    case (paddr)
       AddrId: read_value = IdValue;
       AddrStatus: begin
         read_value[0]   = init_done;

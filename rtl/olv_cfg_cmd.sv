@@ -386,7 +386,7 @@ module olv_cfg_cmd
 
   always_comb begin
     bad_arg = 1'b0;
-    unique case (active.op)
+    case (active.op)
       OpTcontSet: begin
         bad_arg = (32'(arg_onu) >= Config.num_onu) || (tcont_arg.src == 2'd3) ||
             ((WordW + 1)'(arg_conf.max_words) < fixed_words);
@@ -398,7 +398,7 @@ module olv_cfg_cmd
         bad_arg = (32'(arg_profile) >= Config.num_profile);
       end
       OpParamSet: begin
-        unique case (active.arg0[1:0])
+        case (active.arg0[1:0])
           ParamMinGrant: bad_arg = (active.arg1 == '0) || (active.arg1 > 32'((1 << WordW) - 1));
           ParamPollInterval: bad_arg = (active.arg1 == '0) || (active.arg1 > 32'((1 << PollW) - 1));
           ParamDeadline: bad_arg = (active.arg1 == '0) || (active.arg1 > 32'(DeadlineMax));
@@ -438,7 +438,7 @@ module olv_cfg_cmd
     eng_onu_write = 1'b0;
     load_param    = 1'b0;
     load_overhead = 1'b0;
-    unique case (eng_state)
+    case (eng_state)
       EngIdle: begin
         if (start) eng_next = EngDecode;
       end
@@ -448,7 +448,7 @@ module olv_cfg_cmd
           finish        = 1'b1;
           finish_result = ResultBadArg;
         end else begin
-          unique case (active.op)
+          case (active.op)
             OpTcontSet, OpTcontDel, OpReadTcont, OpReadOnu: eng_next = EngRead;
             OpOnuSet:                                       eng_next = EngWrite;
             OpProfileSet: begin
@@ -479,7 +479,7 @@ module olv_cfg_cmd
       end
 
       EngCheck: begin
-        unique case (active.op)
+        case (active.op)
           OpTcontSet: begin
             if (captured.valid && (captured.alloc_id != arg_alloc)) begin
               finish        = 1'b1;
@@ -633,7 +633,7 @@ module olv_cfg_cmd
       overhead <= '0;
     end else begin
       if (load_param) begin
-        unique case (arg_param)
+        case (arg_param)
           ParamMinGrant: shadow_sched.min_grant <= active.arg1[WordW-1:0];
           ParamPollInterval: shadow_sched.poll_interval <= active.arg1[PollW-1:0];
           default: shadow_sched.deadline <= active.arg1[CycleW-1:0];
