@@ -279,6 +279,7 @@ module olv_dba
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
       .resume                (first_slot),
+      .turn_open             (turn_open),
       .irq                   (irq)
   );
 

@@ -197,6 +197,7 @@ module tb;
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
       .resume                (resume),
+      .turn_open             (1'b0),
       .irq                   (irq)
   );
 
