@@ -190,6 +190,8 @@
 /* RESUME */
 #define OLV_RESUME_SHIFT         0u
 #define OLV_RESUME_MASK          0x000003FFu
+#define OLV_RESUME_OPEN_SHIFT    16u
+#define OLV_RESUME_OPEN_MASK     0x00010000u
 
 /* MAP_CYCLES */
 #define OLV_MAP_CYCLES_LAST_SHIFT 0u

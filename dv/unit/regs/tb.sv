@@ -102,6 +102,7 @@ module tb;
   logic                                       quantum_valid = 1'b0;
   logic          [      WordW-1:0]            quantum_first = '0;
   logic          [      SlotW-1:0]            resume = '0;
+  logic                                       turn_open = 1'b0;
   logic                                       irq;
 
   olv_cfg #(
@@ -167,6 +168,7 @@ module tb;
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
       .resume                (resume),
+      .turn_open             (turn_open),
       .irq                   (irq)
   );
 
@@ -549,6 +551,10 @@ module tb;
     // Readbacks
     resume = 10'h2AB;
     expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME", 10'h2AB);
+    expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_OPEN", 0);
+    turn_open = 1'b1;
+    expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_OPEN", 1);
+    turn_open = 1'b0;
     quantum_first = 16'd4321;
     quantum_valid = 1'b1;
     tick();
