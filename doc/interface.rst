@@ -277,16 +277,21 @@ the fixed-sweep part of every grant only (see `Fallback map`_). Its ``map_done``
 and the FALLBACK counter counts. If the fixed sweep has not finished by cycle D, no fallback map
 is sent.
 
-A strobe that arrives before ``map_done`` of the current map (normal or fallback) abandons it:
-``map_abort`` is asserted within two cycles after the strobe, the MAP_LOST counter counts, and the
-outcome of that map is none. If the strobe arrives during the commit phase, the commit sweep
-finishes first, so a commit is never applied in part, and the next pass starts after it.
+A strobe that arrives while a map is still being built (no ``map_done`` yet, and not already
+aborted at the deadline) abandons it: ``map_abort`` is asserted within two cycles after the
+strobe, the MAP_LOST counter counts, and the outcome of that map is none. A ``map_done`` in the
+strobe's own cycle comes too late and is followed by ``map_abort`` in the same way. A map aborted
+at the deadline with no fallback map has the outcome none and does not count in MAP_LOST. If the
+strobe arrives during the commit phase, the commit sweep finishes first, so a commit is never
+applied in part, and the next pass starts after it.
 
-A pass cut short by the deadline leaves the deficits and the resume pointer where the surplus
-rounds had taken them, which depends on cycle timing. They can be read back with READ_TCONT and
-RESUME. A pass cut short before its assured sweep ended (a deadline before the fixed sweep
-finished, or a strobe that abandons the pass) leaves each slot as far as the sweeps got; the next
-three maps are then bound by the invariants only.
+A deadline during the fixed sweep lets the fixed sweep finish, so every slot still gets its demand
+update, and then ends the pass. A pass cut short by the deadline after the fixed sweep leaves the
+deficits and the resume pointer where the surplus rounds had taken them, which depends on cycle
+timing. They can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn). A pass
+abandoned by a strobe leaves each slot as far as its sweeps got. Records that its fixed sweep did
+not reach stay stored and are consumed two passes later, where they count in DROP_LATE. Maps after
+such a pass are bound by the invariants only.
 
 Records of one map are never interleaved with those of another. After ``map_abort`` the framer
 discards every record received since the last ``map_done``.
@@ -445,7 +450,7 @@ ignored without error, except where a write is said to clear.
    * - 0x068
      - RESUME
      - RO
-     - [9:0] surplus resume pointer
+     - [9:0] surplus resume pointer, [16] its turn is open
    * - 0x070
      - MAP_CYCLES
      - RO, write clears [31:16]
