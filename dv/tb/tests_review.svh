@@ -76,7 +76,7 @@ function automatic void review_check_layout(olv_map_result map, int onu_of[int],
       env.check(onu > previous, $sformatf(
                 "map %0d: burst of ONU %0d follows ONU %0d", (map.frame + 1) % 65536, onu, previous
                 ));
-      start += review_overhead(profile_of[onu]) + (record.ploam ? olv_pkg::PloamWords : 0);
+      start += env.live_params.overhead[profile_of[onu]] + (record.ploam ? olv_pkg::PloamWords : 0);
     end else begin
       env.check(!record.ploam, $sformatf(
                 "map %0d: PLOAMu on Alloc-ID %0d inside the burst of ONU %0d",
@@ -398,15 +398,17 @@ task automatic test_late_report();
   int drop_late;
   int drop_late_before;
   olv_tcont idle;
-  env.cfg.lateness_max = env.cfg.frame_words;
+  env.cfg.lateness_max = 2 * env.cfg.frame_words;
   env.start();
   review_profiles();
   env.param_set(ParamPollInterval, 4);
   for (int onu = 0; onu < 4; onu++) env.onu_set(onu, onu, 1);
+
+  // Service held to the assured rate, so the maps after a report carry words it must subtract
   for (int index = 0; index < 8; index++) begin
     alloc_ids.push_back(10 + index + env.cfg.num_tcont * (index % 2));
-    env.tcont_set(alloc_ids[index], index % 4, SourceReport, 0, 400 << 8, 3000, 1 + index % 3);
-    env.traffic(alloc_ids[index], TrafficRandom, 40 + 10 * index);
+    env.tcont_set(alloc_ids[index], index % 4, SourceReport, 0, (24 + 4 * index) << 8, 3000, 0);
+    env.traffic(alloc_ids[index], TrafficRandom, 14 + 3 * index);
   end
   env.tcont_set(idle_alloc_id, 1, SourceReport, 0, 50 << 8, 3000, 1);
   idle = env.population.get(idle_alloc_id);
@@ -548,18 +550,19 @@ task automatic test_shortfall_quiet();
   int unused[int];
   int room_left;
   bit opened[int];
-  profile_of = '{0: 0, 1: 1};
+  profile_of = '{0: 0, 1: 1, 3: 3};
   env.start();
   review_profiles();
   env.param_set(ParamPollInterval, 4);
   foreach (profile_of[onu]) env.onu_set(onu, profile_of[onu], 1);
 
-  // Slot order: one fixed-sourced T-CONT, then assured ones whose maximum allows some surplus
+  // Slot order: one fixed-sourced T-CONT, then assured ones whose maximum allows some surplus,
+  // the last one alone on ONU 3
   for (int index = 0; index <= 4; index++) begin
     review_tcont_t tcont;
     tcont.alloc_id = index;
-    tcont.onu = index % 2;
-    tcont.overhead = review_overhead(index % 2);
+    tcont.onu = (index == 4) ? 3 : index % 2;
+    tcont.overhead = review_overhead(profile_of[tcont.onu]);
     tcont.report = (index > 0);
     tcont.polled = 0;
     tcont.fixed_words = (index > 0) ? 0 : 40;
@@ -581,10 +584,17 @@ task automatic test_shortfall_quiet();
   env.commit();
   env.run_frames(6);
 
-  // Exactly the guarantees, one word short, a cut and a refusal, and a refused fixed grant
+  // Exactly the guarantees, one word short, a cut and a refusal, a refusal that leaves 20 words
+  // unused, and a refused fixed grant
   void'(review_guarantees(tconts, env.cfg.frame_words, unused, room_left, opened));
   full_cost = env.cfg.frame_words - room_left;
-  rooms = '{full_cost, full_cost - 1, full_cost * 7 / 10, 40 + review_overhead(0) - 1};
+  rooms = '{
+      full_cost,
+      full_cost - 1,
+      full_cost * 7 / 10,
+      full_cost - tconts[4].assured_words - olv_pkg::DbruWords - tconts[4].overhead + 20,
+      40 + review_overhead(0) - 1
+  };
   foreach (rooms[attempt]) begin
     int expected_data[int];
     int expected_shortfalls;
@@ -783,43 +793,59 @@ endtask
 // in a map with a shortfall
 task automatic test_probe_order();
   review_tcont_t tconts[$];
+  review_tcont_t busy;
   int monitors[$];
   int onu_of[int];
   int profile_of[int];
   int spare = 40;
-  int budget = 0;
+  int budget;
   int first;
-  int windows[5] = '{0, spare, spare / 2, spare + 1, spare - 1};
+  int windows[6];
   int probed_maps = 0;
   int shortfall_maps = 0;
   env.start();
   review_profiles();
   env.param_set(ParamPollInterval, 1);
-  for (int onu = 0; onu < 4; onu++) begin
-    profile_of[onu] = onu;
-    env.onu_set(onu, onu, 1);
-    budget += review_overhead(onu) + 2 * olv_pkg::DbruWords;
+  for (int onu = 0; onu <= 4; onu++) begin
+    profile_of[onu] = (onu == 4) ? 3 : onu;
+    env.onu_set(onu, profile_of[onu], 1);
   end
 
-  // Eight assured grants that leave `spare` words; four monitors behind them in slot order
-  budget = env.cfg.frame_words - spare - budget;
+  // A monitor with demand alone on ONU 4 takes the last assured grant
+  busy.alloc_id = 8;
+  busy.onu = 4;
+  busy.overhead = review_overhead(profile_of[4]);
+  busy.report = 0;
+  busy.polled = 0;
+  busy.fixed_words = 0;
+  busy.assured_words = 50;
+
+  // Eight polled report-sourced T-CONTs on ONUs 0 to 3 before it leave `spare` words
+  budget = env.cfg.frame_words - spare - busy.assured_words - busy.overhead;
+  for (int onu = 0; onu < 4; onu++) budget -= review_overhead(onu) + 2 * olv_pkg::DbruWords;
   for (int slot = 0; slot < 8; slot++) begin
     review_tcont_t tcont;
-    int words;
-    words = (slot == 7) ? budget - 7 * (budget / 8) : budget / 8;
     tcont.alloc_id = slot;
     tcont.onu = slot % 4;
     tcont.overhead = review_overhead(slot % 4);
     tcont.report = 1;
     tcont.polled = 1;
     tcont.fixed_words = 0;
-    tcont.assured_words = words;
+    tcont.assured_words = (slot == 7) ? budget - 7 * (budget / 8) : budget / 8;
     tconts.push_back(tcont);
-    onu_of[slot] = slot % 4;
-    env.tcont_set(slot, slot % 4, SourceReport, 0, words << 8, 2000, 0);
-    env.traffic(slot, TrafficBacklog, 0);
   end
-  for (int slot = 8; slot < 12; slot++) begin
+  tconts.push_back(busy);
+  foreach (tconts[index]) begin
+    review_tcont_t tcont;
+    tcont = tconts[index];
+    onu_of[tcont.alloc_id] = tcont.onu;
+    env.tcont_set(tcont.alloc_id, tcont.onu, tcont.report ? SourceReport : SourceMonitor, 0,
+                  tcont.assured_words << 8, 2000, 0);
+    env.traffic(tcont.alloc_id, TrafficBacklog, 0);
+  end
+
+  // Idle monitors behind them in slot order, each on an ONU that already has a burst
+  for (int slot = 9; slot < 13; slot++) begin
     monitors.push_back(slot);
     onu_of[slot] = slot % 4;
     env.tcont_set(slot, slot % 4, SourceMonitor, 0, 0, 100, 0);
@@ -827,8 +853,20 @@ task automatic test_probe_order();
   env.wait_map_done();
   env.commit();
   first = first_map_after_commit();
-  env.run_frames(4);
 
+  // The busy monitor's estimate settles at 75 words after some eight passes
+  env.run_frames(10);
+
+  // No window, exactly the spare words, half of them, one word more, one word less, and a
+  // window that leaves 30 words, too few for the busy monitor's overhead
+  windows = '{
+      0,
+      spare,
+      spare / 2,
+      spare + 1,
+      spare - 1,
+      spare + busy.assured_words + busy.overhead - 30
+  };
   foreach (windows[index]) begin
     if (windows[index] > 0) begin
       env.wait_map_done();
@@ -840,7 +878,7 @@ task automatic test_probe_order();
   env.run_frames(2);
   env.wait_map_done();
 
-  for (int index = first + 3; index < env.maps.size(); index++) begin
+  for (int index = first + 10; index < env.maps.size(); index++) begin
     olv_map_result map;
     int expected_data[int];
     int shortfalls;
@@ -961,8 +999,9 @@ task automatic test_aging_poll();
       if (data > 0) served = 1;
       if (since_data > longest_wait) longest_wait = since_data;
 
-      // A report ages two passes, then the poll goes into the next map
-      env.check(since_allocation <= 3, $sformatf(
+      // A report arrives in its own frame or the next, ages two passes, then the poll goes into
+      // the next map
+      env.check(since_allocation <= 4, $sformatf(
                 "Alloc-ID %0d has no allocation in %0d maps in a row", alloc_id, since_allocation));
     end
     env.check(served, $sformatf("Alloc-ID %0d got no surplus in %0d maps", alloc_id, maps));
