@@ -1,0 +1,668 @@
+// Offer, room and burst-list step of the sweep engine
+//
+// Slots arrive in slot order after the demand update. One register stage works out each slot's
+// offer for the running sweep (fixed, assured or surplus) and everything about its cost that
+// does not depend on the room. The charge step then takes one slot at a time over two cycles:
+// the first picks the extras from the burst-open bit and the PLOAMu query and compares them with
+// the room, the second applies the grant, charges the room and links the slot into its ONU's
+// burst list. A write-back stage behind them builds the new state lane for olv_sweep.
+
+module olv_sweep_charge
+  import olv_pkg::*;
+#(
+    parameter olv_config_t Config      = DefaultConfig,
+    parameter int unsigned LinkHistory = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sweep control
+    input sweep_mode_e                              mode,
+    input logic                                     start,
+    input logic                                     fixed_start,
+    input logic                                     abandon,
+    input logic        [      WordW-1:0]            room_init,
+    input logic        [       TagW-1:0]            map_tag,
+    input logic        [      WordW-1:0]            quantum,
+    input logic                                     first_round,
+    input sched_t                                   sched,
+    input logic        [MaxProfiles-1:0][WordW-1:0] overhead,
+
+    // Slots after the demand update
+    input  logic                    in_valid,
+    output logic                    in_ready,
+    input  logic      [  SlotW-1:0] in_slot,
+    input  logic      [   OnuW-1:0] in_onu,
+    input  logic                    in_eligible,
+    input  tc_conf_t                in_conf,
+    input  tc_state_t               in_state,
+    input  hint_rec_t               in_hint,
+    // verilator lint_off UNUSEDSIGNAL
+    input  onu_conf_t               in_onu_live,
+    // verilator lint_on UNUSEDSIGNAL
+    input  onu_list_t               in_list,
+    input  logic      [TcLanes-1:0] in_lanes,
+    input  events_t                 in_events,
+    input  logic                    in_turn,
+
+    // Write-back
+    output logic                    wr_valid,
+    input  logic                    wr_ready,
+    output logic      [  SlotW-1:0] wr_slot,
+    output logic      [TcLanes-1:0] wr_lanes,
+    output tc_state_t               wr_state,
+    output logic                    link_valid,
+    output logic      [   OnuW-1:0] link_onu,
+    output onu_list_t               link_list,
+
+    // PLOAMu requests
+    output logic [OnuW-1:0] ploam_onu,
+    input  logic            ploam_pending,
+    output logic            ploam_charge,
+    output logic            ploam_fixed,
+
+    // Results
+    output logic    [Config.num_onu-1:0] open_vec,
+    output logic    [Config.num_onu-1:0] fixed_open_vec,
+    output logic    [         WordW-1:0] room,
+    output logic    [    WeightSumW-1:0] weight_sum,
+    output logic                         shortfall,
+    output logic                         resume_valid,
+    output logic    [         SlotW-1:0] resume_slot,
+    output logic                         resume_cut,
+    output events_t                      events,
+    output logic                         round_over,
+    output logic                         busy
+);
+
+  localparam int unsigned NumOnus = Config.num_onu;
+  localparam int unsigned OnuIndexW = (NumOnus > 1) ? $clog2(NumOnus) : 1;
+  localparam logic [SlotW-1:0] SlotMask = SlotW'(Config.num_tcont - 1);
+  localparam int unsigned ExtrasW = WordW + 1;
+
+  typedef struct packed {
+    logic [SlotW-1:0]   slot;
+    logic [OnuW-1:0]    onu;
+    tc_conf_t           conf;
+    tc_state_t          state;
+    onu_list_t          list;
+    logic               eligible;
+    logic               first;
+    logic [ExtrasW-1:0] extras_open;
+    logic [ExtrasW-1:0] extras_closed;
+    logic [ExtrasW-1:0] extras_ploam;
+    logic [WordW-1:0]   words;
+    logic               request;
+    sp_offer_t          offer;
+    logic [TcLanes-1:0] lanes;
+    events_t            events;
+  } offer_stage_t;
+
+  typedef struct packed {
+    offer_stage_t       slot_info;
+    logic               open;
+    logic               ploam;
+    logic [ExtrasW-1:0] extras;
+    room_t              room;
+    onu_list_t          list;
+  } charge_stage_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0]   slot;
+    logic [OnuW-1:0]    onu;
+    tc_conf_t           conf;
+    tc_state_t          state;
+    logic               eligible;
+    logic               alloc;
+    logic [WordW-1:0]   data;
+    logic               link;
+    logic [SlotW-1:0]   next;
+    onu_list_t          list;
+    logic [TcLanes-1:0] lanes;
+    logic               again;
+  } post_stage_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [OnuW-1:0] onu;
+    onu_list_t       list;
+  } link_entry_t;
+
+  // Offer stage
+  offer_stage_t                    offer_d;
+  offer_stage_t                    offer_q;
+  logic                            offer_valid;
+  logic                            offer_take;
+  logic                            offer_skip;
+  logic                            round_cut;
+  logic          [ WeightSumW-1:0] weight_total;
+  tc_state_t                       fixed_state;
+  logic          [      WordW-1:0] fixed_words;
+  logic                            fixed_request;
+  tc_state_t                       assured_state;
+  logic          [      WordW-1:0] assured_words;
+  logic                            hint_clear;
+  logic                            hint_drop;
+  sp_offer_t                       stage_offer;
+  logic          [      WordW-1:0] stage_quantum;
+  logic          [    ExtrasW-1:0] dbru_words;
+  logic          [    ExtrasW-1:0] burst_words;
+
+  // Charge stage
+  charge_stage_t                   charge_d;
+  charge_stage_t                   charge_q;
+  logic                            charge_valid;
+  logic                            fire;
+  logic                            fixed_alloc;
+  logic                            fixed_shortfall;
+  logic          [      WordW-1:0] assured_grant;
+  logic                            assured_alloc;
+  logic                            assured_shortfall;
+  sp_grant_t                       surplus_grant;
+  logic                            alloc;
+  logic          [      WordW-1:0] data;
+  logic                            slot_shortfall;
+  logic                            link;
+  tc_state_t                       state_new;
+  onu_list_t                       list_new;
+  link_entry_t   [LinkHistory-1:0] history;
+
+  // Write-back stage
+  post_stage_t                     post_d;
+  post_stage_t                     post_q;
+  logic                            post_valid;
+  logic                            post_free;
+  logic                            post_fire;
+
+  // Weight sum, one cycle behind the write-back
+  logic                            weight_valid;
+  logic                            weight_assured;
+  logic                            weight_eligible;
+  logic                            weight_again;
+  tc_conf_t                        weight_conf;
+  tc_state_t                       weight_state;
+  logic                            weight_join;
+
+  function automatic logic [OnuIndexW-1:0] onu_index(input logic [OnuW-1:0] onu);
+    return onu[OnuIndexW-1:0];
+  endfunction
+
+  // Offers
+  olv_gp_fixed #(
+      .Config(Config)
+  ) u_fixed (
+      .conf       (in_conf),
+      .eligible   (in_eligible),
+      .state      (in_state),
+      .sched      (sched),
+      .state_o    (fixed_state),
+      .words      (fixed_words),
+      .request    (fixed_request),
+      .fit_words  (charge_q.slot_info.words),
+      .fit_request(charge_q.slot_info.request),
+      .room       (charge_q.room),
+      .alloc      (fixed_alloc),
+      .shortfall  (fixed_shortfall)
+  );
+
+  olv_gp_assured #(
+      .Config(Config)
+  ) u_assured (
+      .conf      (in_conf),
+      .eligible  (in_eligible),
+      .state     (in_state),
+      .hint      (in_hint),
+      .map_tag   (map_tag),
+      .state_o   (assured_state),
+      .words     (assured_words),
+      .hint_clear(hint_clear),
+      .hint_drop (hint_drop),
+      .fit_words (charge_q.slot_info.words),
+      .room      (charge_q.room),
+      .grant     (assured_grant),
+      .alloc     (assured_alloc),
+      .shortfall (assured_shortfall)
+  );
+
+  // An open turn is served the deficit alone, which a quantum of 0 gives
+  assign stage_quantum = in_turn ? '0 : quantum;
+
+  olv_sp_stage #(
+      .Config(Config)
+  ) u_stage (
+      .conf       (in_conf),
+      .eligible   (in_eligible),
+      .state      (in_state),
+      .quantum    (stage_quantum),
+      .first_round(first_round),
+      .sched      (sched),
+      .offer      (stage_offer)
+  );
+
+  assign dbru_words  = ExtrasW'(in_conf.src == SrcReport);
+  assign burst_words = dbru_words + ExtrasW'(overhead[in_onu_live.profile]);
+
+  always_comb begin
+    offer_d          = '0;
+    offer_d.slot     = in_slot;
+    offer_d.onu      = in_onu;
+    offer_d.conf     = in_conf;
+    offer_d.list     = in_list;
+    offer_d.eligible = in_eligible;
+    offer_d.lanes    = in_lanes;
+    offer_d.events   = in_events;
+    case (mode)
+      SweepFixed: begin
+        offer_d.state   = fixed_state;
+        offer_d.words   = fixed_words;
+        offer_d.request = fixed_request;
+      end
+      SweepAssured: begin
+        offer_d.state = assured_state;
+        offer_d.words = assured_words;
+        offer_d.request = (assured_words != '0);
+        offer_d.events.hint_drop = hint_drop;
+        if (hint_clear) begin
+          offer_d.lanes[LaneHint0+32'(map_tag[1:0])] = 1'b1;
+        end
+      end
+      default: begin
+        offer_d.state = in_state;
+        offer_d.offer = stage_offer;
+      end
+    endcase
+    offer_d.first = !offer_d.state.alloc;
+
+    // Extras other than the burst's own, which needs the open bit of the charge step
+    if (offer_d.first) begin
+      offer_d.extras_open   = dbru_words;
+      offer_d.extras_closed = burst_words;
+      offer_d.extras_ploam  = burst_words + ExtrasW'(PloamWords);
+    end
+  end
+
+  // A slot enters the charge step when the previous one has left it
+  assign offer_take = offer_valid && !charge_valid;
+
+  // A surplus round ends when the room runs out or at the first slot the room cuts
+  assign round_over = (mode == SweepSurplus) && ((room == '0) || round_cut);
+  assign offer_skip = round_over;
+  assign in_ready   = !offer_valid || offer_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= 1'b0;
+    end else if (abandon) begin
+      offer_valid <= 1'b0;
+    end else if (in_ready) begin
+      offer_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready && in_valid) begin
+      offer_q <= offer_d;
+    end
+  end
+
+  // Charge step, first cycle: extras against the room
+  assign ploam_onu = charge_valid ? charge_q.slot_info.onu : offer_q.onu;
+
+  always_comb begin
+    charge_d           = '0;
+    charge_d.slot_info = offer_q;
+    charge_d.open      = open_vec[onu_index(offer_q.onu)];
+    charge_d.ploam     = offer_q.first && !charge_d.open && ploam_pending;
+    if (charge_d.open) begin
+      charge_d.extras = offer_q.extras_open;
+    end else if (ploam_pending) begin
+      charge_d.extras = offer_q.extras_ploam;
+    end else begin
+      charge_d.extras = offer_q.extras_closed;
+    end
+    charge_d.room.room_ok = (ExtrasW'(room) >= charge_d.extras);
+    charge_d.room.avail = charge_d.room.room_ok ? room - charge_d.extras[WordW-1:0] : '0;
+
+    // Heads still on their way to the SRAM, newest last
+    charge_d.list = offer_q.list;
+    for (int index = LinkHistory - 1; index >= 0; index--) begin
+      if (history[index].valid && (history[index].onu == offer_q.onu)) begin
+        charge_d.list = history[index].list;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+    end else if (abandon) begin
+      charge_valid <= 1'b0;
+    end else if (offer_take && !offer_skip) begin
+      charge_valid <= 1'b1;
+    end else if (fire) begin
+      charge_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_take) begin
+      charge_q <= charge_d;
+    end
+  end
+
+  // Charge step, second cycle: grant, room and list
+  olv_sp_grant #(
+      .Config(Config)
+  ) u_grant (
+      .offer    (charge_q.slot_info.offer),
+      .deficit  (charge_q.slot_info.state.deficit),
+      .room     (charge_q.room),
+      .min_grant(sched.min_grant),
+      .grant    (surplus_grant)
+  );
+
+  always_comb begin
+    case (mode)
+      SweepFixed: begin
+        alloc          = fixed_alloc;
+        data           = charge_q.slot_info.words;
+        slot_shortfall = fixed_shortfall;
+      end
+      SweepAssured: begin
+        alloc          = assured_alloc;
+        data           = assured_grant;
+        slot_shortfall = assured_shortfall;
+      end
+      default: begin
+        alloc          = surplus_grant.alloc;
+        data           = surplus_grant.data;
+        slot_shortfall = 1'b0;
+      end
+    endcase
+  end
+
+  assign post_free = !post_valid || post_fire;
+  assign fire = charge_valid && post_free;
+  assign link = alloc && charge_q.slot_info.first;
+
+  always_comb begin
+    list_new      = charge_q.list;
+    list_new.head = charge_q.slot_info.slot;
+    if (mode == SweepFixed) begin
+      list_new.fixed_head = charge_q.slot_info.slot;
+    end
+  end
+
+  always_comb begin
+    post_d          = '0;
+    post_d.slot     = charge_q.slot_info.slot;
+    post_d.onu      = charge_q.slot_info.onu;
+    post_d.conf     = charge_q.slot_info.conf;
+    post_d.state    = charge_q.slot_info.state;
+    post_d.eligible = charge_q.slot_info.eligible;
+    post_d.alloc    = alloc;
+    post_d.data     = data;
+    post_d.link     = link;
+    post_d.list     = list_new;
+    post_d.lanes    = charge_q.slot_info.lanes | (TcLanes'(1) << LaneState);
+    post_d.again    = surplus_grant.again;
+    if (mode == SweepSurplus) begin
+      post_d.state.deficit = surplus_grant.deficit;
+    end
+
+    // The first T-CONT of a burst points at itself to mark the tail
+    post_d.next = charge_q.open ? charge_q.list.head : charge_q.slot_info.slot;
+  end
+
+  // Charge step, write-back: the state add sits one cycle behind the room so that it stays off
+  // the room loop
+  assign post_fire = post_valid && wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_valid <= 1'b0;
+    end else if (abandon) begin
+      post_valid <= 1'b0;
+    end else if (fire) begin
+      post_valid <= 1'b1;
+    end else if (post_fire) begin
+      post_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      post_q <= post_d;
+    end
+  end
+
+  always_comb begin
+    state_new = post_q.state;
+    if (post_q.alloc) begin
+      state_new.grant = sat_word(32'(post_q.state.grant) + 32'(post_q.data));
+      state_new.alloc = 1'b1;
+      state_new.poll_age = '0;
+      if (mode == SweepFixed) begin
+        state_new.grant_fixed = post_q.data;
+        state_new.alloc_fixed = 1'b1;
+      end
+    end
+    if (post_q.link) begin
+      state_new.next = post_q.next;
+    end
+  end
+
+  assign wr_valid = post_valid;
+  assign wr_slot = post_q.slot;
+  assign wr_lanes = post_q.lanes;
+  assign wr_state = state_new;
+  assign link_valid = post_valid && post_q.link;
+  assign link_onu = post_q.onu;
+  assign link_list = post_q.list;
+
+  assign ploam_charge = fire && link && charge_q.ploam;
+  assign ploam_fixed = (mode == SweepFixed);
+
+  // Room, burst bits and shortfall
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room           <= '0;
+      open_vec       <= '0;
+      fixed_open_vec <= '0;
+      shortfall      <= 1'b0;
+    end else if (fixed_start) begin
+      room           <= room_init;
+      open_vec       <= '0;
+      fixed_open_vec <= '0;
+      shortfall      <= 1'b0;
+    end else if (fire) begin
+      if (alloc) begin
+        room <= charge_q.room.avail - data;
+      end
+      if (link) begin
+        open_vec[onu_index(charge_q.slot_info.onu)] <= 1'b1;
+        if (mode == SweepFixed) begin
+          fixed_open_vec[onu_index(charge_q.slot_info.onu)] <= 1'b1;
+        end
+      end
+      if (slot_shortfall) begin
+        shortfall <= 1'b1;
+      end
+    end
+  end
+
+  // Recent list writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '0;
+    end else if (start || abandon) begin
+      history <= '0;
+    end else if (fire && link) begin
+      history <= {
+        history[LinkHistory-2:0],
+        link_entry_t'{valid: 1'b1, onu: charge_q.slot_info.onu, list: list_new}
+      };
+    end
+  end
+
+  // Events and resume pointer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events       <= '0;
+      resume_valid <= 1'b0;
+      resume_slot  <= '0;
+      resume_cut   <= 1'b0;
+    end else begin
+      events       <= '0;
+      resume_valid <= 1'b0;
+      if (fire && !abandon) begin
+        events.drop_unprov     <= charge_q.slot_info.events.drop_unprov;
+        events.drop_not_report <= charge_q.slot_info.events.drop_not_report;
+        events.drop_late       <= charge_q.slot_info.events.drop_late;
+        events.hint_drop       <= charge_q.slot_info.events.hint_drop;
+        events.shortfall       <= slot_shortfall;
+        if (mode == SweepSurplus && charge_q.slot_info.offer.eligible &&
+            (alloc || surplus_grant.cut)) begin
+          resume_valid <= 1'b1;
+          resume_cut <= surplus_grant.cut;
+          resume_slot  <= surplus_grant.cut ? charge_q.slot_info.slot :
+              (charge_q.slot_info.slot + SlotW'(1)) & SlotMask;
+        end
+      end
+    end
+  end
+
+  // Weight sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_valid <= 1'b0;
+    end else begin
+      weight_valid <= post_fire && !abandon && (mode != SweepFixed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_fire) begin
+      weight_assured  <= (mode == SweepAssured);
+      weight_eligible <= post_q.eligible;
+      weight_again    <= post_q.again;
+      weight_conf     <= post_q.conf;
+      weight_state    <= state_new;
+    end
+  end
+
+  assign weight_join = weight_assured ? (weight_eligible && surplus_eligible(
+      weight_conf, weight_state
+  )) : weight_again;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_total <= '0;
+    end else if (start) begin
+      weight_total <= '0;
+    end else if (weight_valid && weight_join) begin
+      weight_total <= weight_total + WeightSumW'(weight_conf.weight);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_cut <= 1'b0;
+    end else if (start || abandon) begin
+      round_cut <= 1'b0;
+    end else if (fire && (mode == SweepSurplus) && surplus_grant.cut) begin
+      round_cut <= 1'b1;
+    end
+  end
+
+  // A cut round reports no weight, so that no further round runs
+  assign weight_sum = round_cut ? '0 : weight_total;
+
+  assign busy = offer_valid || charge_valid || post_valid || weight_valid;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [Config.num_tcont-1:0]            linked;
+  logic [         NumOnus-1:0][SlotW-1:0] last_link;
+  logic [         NumOnus-1:0]            open_before;
+  logic [           ExtrasW:0]            cost;
+  logic                                   open_now;
+  logic [           SlotW-1:0]            onu_last_link;
+
+  assign cost = (ExtrasW + 1)'(charge_q.extras) + (ExtrasW + 1)'(data);
+  assign open_now = open_vec[onu_index(charge_q.slot_info.onu)];
+  assign onu_last_link = last_link[onu_index(charge_q.slot_info.onu)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked      <= '0;
+      last_link   <= '0;
+      open_before <= '0;
+    end else begin
+      open_before <= open_vec;
+      if (fixed_start) begin
+        linked <= '0;
+      end else if (fire && link) begin
+        linked[charge_q.slot_info.slot]              <= 1'b1;
+        last_link[onu_index(charge_q.slot_info.onu)] <= charge_q.slot_info.slot;
+      end
+    end
+  end
+
+  olv_sweep_charge_cost_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && alloc |-> cost <= (ExtrasW + 1)'(room) && charge_q.room.room_ok);
+
+  olv_sweep_charge_no_wrap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && alloc |-> data <= charge_q.room.avail);
+
+  olv_sweep_charge_room_falls_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(fixed_start) |-> room <= $past(room));
+
+  olv_sweep_charge_open_in_sweep_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_vec & ~open_before) != '0 |-> $past(
+      fire && link
+  ));
+
+  olv_sweep_charge_fixed_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (fixed_open_vec & ~open_vec) == '0);
+
+  olv_sweep_charge_open_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> open_now == charge_q.open);
+
+  // Every slot joins a list once per map, after the head it points at, so a walk from any head
+  // ends at a self-pointer within num_tcont steps
+  olv_sweep_charge_link_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && link |-> !linked[charge_q.slot_info.slot]);
+
+  olv_sweep_charge_link_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && link && charge_q.open |-> linked[charge_q.list.head] &&
+      charge_q.list.head != charge_q.slot_info.slot && charge_q.list.head == onu_last_link);
+
+  olv_sweep_charge_tail_self_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && link && !charge_q.open |-> post_d.next == charge_q.slot_info.slot);
+
+  olv_sweep_charge_ploam_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ploam_charge |-> !charge_q.open && charge_q.slot_info.first);
+
+  olv_sweep_charge_cut_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mode == SweepSurplus && surplus_grant.cut |-> !round_cut);
+
+  olv_sweep_charge_skip_surplus_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_take && offer_skip |-> mode == SweepSurplus);
+
+  olv_sweep_charge_write_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !wr_ready && !abandon |=> post_valid && $stable(
+      post_q
+  ));
+`endif
+
+endmodule
