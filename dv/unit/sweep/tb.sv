@@ -1,0 +1,1336 @@
+// Unit test of the sweep engine on the real SRAMs, checked against a model of the allocation rules
+
+module tb;
+  import olv_pkg::*;
+
+  localparam int unsigned NumTcont = 32;
+  localparam int unsigned NumOnu = 8;
+  localparam int unsigned FrameWords = 700;
+  localparam int unsigned OnuIndexW = $clog2(NumOnu);
+  localparam int unsigned MaxDeficit = (1 << DeficitW) - 1;
+  localparam int unsigned MaxWord = (1 << WordW) - 1;
+
+  // Cycles a sweep may take beyond two per slot when nothing else uses the SRAMs
+  localparam int unsigned SweepSlack = 24;
+  localparam int unsigned SweepTimeout = 40 * NumTcont + 1000;
+
+`ifdef OLV_BUILD_CO
+  localparam build_e Build = BuildCo;
+`else
+  localparam build_e Build = BuildSr;
+`endif
+  localparam bit HasHints = (Build == BuildCo);
+
+  localparam olv_config_t Config = '{
+      num_tcont: NumTcont,
+      num_onu: NumOnu,
+      frame_words: FrameWords,
+      num_profile: 4,
+      cmd_depth: 4,
+      hint_depth: 2,
+      quiet_depth: 4,
+      ploam_depth: 8,
+      max_rounds: 4,
+      build: Build
+  };
+
+  typedef struct packed {
+    int drop_unprov;
+    int drop_not_report;
+    int drop_late;
+    int hint_drop;
+    int shortfall;
+  } counts_t;
+
+  // Clock and cycle count
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // SRAMs
+  logic       [     TcReqs-1:0]            tc_valid;
+  tc_req_t    [     TcReqs-1:0]            tc_req;
+  logic       [     TcReqs-1:0]            tc_gnt;
+  logic       [     TcReqs-1:0]            tc_rvalid;
+  tc_entry_t                               tc_rdata;
+  logic       [    OnuReqs-1:0]            onu_valid;
+  onu_req_t   [    OnuReqs-1:0]            onu_req;
+  logic       [    OnuReqs-1:0]            onu_gnt;
+  logic       [    OnuReqs-1:0]            onu_rvalid;
+  onu_entry_t                              onu_rdata;
+
+  // Testbench requesters: intake traffic, preload and readback
+  logic                                    intake_valid;
+  tc_req_t                                 intake_req;
+  logic                                    load_valid;
+  tc_req_t                                 load_req;
+  logic                                    peek_valid;
+  tc_req_t                                 peek_req;
+  logic                                    onu_load_valid;
+  onu_req_t                                onu_load_req;
+  logic                                    onu_peek_valid;
+  onu_req_t                                onu_peek_req;
+
+  // Lost arbitration, forced on the sweep's own requests
+  logic                                    tc_stall;
+  logic                                    onu_stall;
+
+  // Sweep engine
+  phase_e                                  phase;
+  logic                                    phase_start;
+  logic                                    abandon;
+  logic                                    round_start;
+  logic       [            1:0]            round;
+  logic       [      WordW-1:0]            quantum;
+  logic       [      SlotW-1:0]            first_slot;
+  logic                                    turn_open;
+  pass_ctx_t                               pass_ctx;
+  sched_t                                  sched;
+  logic       [MaxProfiles-1:0][WordW-1:0] overhead;
+  logic       [      WordW-1:0]            prefix;
+  logic                                    sweep_tc_valid;
+  tc_req_t                                 sweep_tc_req;
+  logic                                    sweep_onu_valid;
+  onu_req_t                                sweep_onu_req;
+  logic       [       OnuW-1:0]            ploam_onu;
+  logic                                    ploam_pending;
+  logic                                    ploam_charge;
+  logic                                    ploam_fixed;
+  logic       [     NumOnu-1:0]            open_vec;
+  logic       [     NumOnu-1:0]            fixed_open_vec;
+  logic                                    done;
+  logic       [      WordW-1:0]            room;
+  logic       [ WeightSumW-1:0]            weight_sum;
+  logic                                    shortfall;
+  logic                                    resume_valid;
+  logic       [      SlotW-1:0]            resume_slot;
+  logic                                    resume_cut;
+  events_t                                 events;
+
+  always_comb begin
+    tc_valid                = '0;
+    tc_req                  = '0;
+    tc_valid[TcReqIntake]   = intake_valid;
+    tc_req[TcReqIntake]     = intake_req;
+    tc_valid[TcReqCfgSweep] = load_valid;
+    tc_req[TcReqCfgSweep]   = load_req;
+    tc_valid[TcReqSweep]    = sweep_tc_valid && !tc_stall;
+    tc_req[TcReqSweep]      = sweep_tc_req;
+    tc_valid[TcReqCmd]      = peek_valid;
+    tc_req[TcReqCmd]        = peek_req;
+  end
+
+  always_comb begin
+    onu_valid                 = '0;
+    onu_req                   = '0;
+    onu_valid[OnuReqCfgSweep] = onu_load_valid;
+    onu_req[OnuReqCfgSweep]   = onu_load_req;
+    onu_valid[OnuReqSweep]    = sweep_onu_valid && !onu_stall;
+    onu_req[OnuReqSweep]      = sweep_onu_req;
+    onu_valid[OnuReqCmd]      = onu_peek_valid;
+    onu_req[OnuReqCmd]        = onu_peek_req;
+  end
+
+  olv_mem #(
+      .Config(Config)
+  ) u_mem (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tc_valid  (tc_valid),
+      .tc_req    (tc_req),
+      .tc_gnt    (tc_gnt),
+      .tc_rvalid (tc_rvalid),
+      .tc_rdata  (tc_rdata),
+      .onu_valid (onu_valid),
+      .onu_req   (onu_req),
+      .onu_gnt   (onu_gnt),
+      .onu_rvalid(onu_rvalid),
+      .onu_rdata (onu_rdata)
+  );
+
+  olv_sweep #(
+      .Config(Config)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .phase_start   (phase_start),
+      .abandon       (abandon),
+      .round_start   (round_start),
+      .round         (round),
+      .quantum       (quantum),
+      .first_slot    (first_slot),
+      .turn_open     (turn_open),
+      .pass_ctx      (pass_ctx),
+      .sched         (sched),
+      .overhead      (overhead),
+      .prefix        (prefix),
+      .tc_valid      (sweep_tc_valid),
+      .tc_req        (sweep_tc_req),
+      .tc_gnt        (tc_gnt[TcReqSweep]),
+      .tc_rvalid     (tc_rvalid[TcReqSweep]),
+      .tc_rdata      (tc_rdata),
+      .onu_valid     (sweep_onu_valid),
+      .onu_req       (sweep_onu_req),
+      .onu_gnt       (onu_gnt[OnuReqSweep]),
+      .onu_rvalid    (onu_rvalid[OnuReqSweep]),
+      .onu_rdata     (onu_rdata),
+      .ploam_onu     (ploam_onu),
+      .ploam_pending (ploam_pending),
+      .ploam_charge  (ploam_charge),
+      .ploam_fixed   (ploam_fixed),
+      .open_vec      (open_vec),
+      .fixed_open_vec(fixed_open_vec),
+      .done          (done),
+      .room          (room),
+      .weight_sum    (weight_sum),
+      .shortfall     (shortfall),
+      .resume_valid  (resume_valid),
+      .resume_slot   (resume_slot),
+      .resume_cut    (resume_cut),
+      .events        (events)
+  );
+
+  // PLOAMu table: one armed request per ONU at most, charged once
+  logic [NumOnu-1:0] ploam_armed;
+  logic [NumOnu-1:0] ploam_charged;
+
+  assign ploam_pending = ploam_armed[ploam_onu[OnuIndexW-1:0]] &&
+      !ploam_charged[ploam_onu[OnuIndexW-1:0]];
+
+  // Expected contents of both SRAMs; the model and the intake traffic both write here
+  tc_entry_t  image_tc       [NumTcont];
+  onu_entry_t image_onu      [  NumOnu];
+
+  // What the engine did during the current sweep
+  counts_t    seen;
+  int         seen_charges   [       $];
+  int         seen_resumes   [       $];
+  int         done_count;
+  int         done_cycle;
+  int         sweep_writes;
+  bit         contend;
+  int         stall_percent;
+  int         intake_percent;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (events.drop_unprov) seen.drop_unprov++;
+      if (events.drop_not_report) seen.drop_not_report++;
+      if (events.drop_late) seen.drop_late++;
+      if (events.hint_drop) seen.hint_drop++;
+      if (events.shortfall) seen.shortfall++;
+      if (ploam_charge) begin
+        seen_charges.push_back(int'(ploam_onu) * 2 + int'(ploam_fixed));
+        ploam_charged[ploam_onu[OnuIndexW-1:0]] <= 1'b1;
+      end
+      if (resume_valid) seen_resumes.push_back(int'(resume_slot) * 2 + int'(resume_cut));
+      if (done) begin
+        done_count++;
+        done_cycle = cycle;
+      end
+      if (tc_gnt[TcReqSweep] && tc_req[TcReqSweep].lane_we != '0) sweep_writes++;
+      if (events.drop_crc || events.hint_reject || events.quiet_reject || events.deadline_miss ||
+          events.fallback || events.map_lost) begin
+        errors++;
+        $error("sweep raised an event it does not own: %b", events);
+      end
+
+      // Intake has the highest priority, so its write lands in this cycle
+      if (intake_valid) begin
+        if (!tc_gnt[TcReqIntake]) begin
+          errors++;
+          $error("intake write not granted");
+        end
+        image_tc[intake_req.slot] = apply_tc(image_tc[intake_req.slot], intake_req);
+      end
+    end
+  end
+
+  function automatic tc_entry_t apply_tc(input tc_entry_t entry, input tc_req_t request);
+    tc_entry_t result;
+    result = entry;
+    if (request.lane_we[LaneShadow]) result.shadow = request.wdata.shadow;
+    if (request.lane_we[LaneLive]) result.live = request.wdata.live;
+    if (request.lane_we[LaneState]) result.state = request.wdata.state;
+    for (int index = 0; index < 2; index++) begin
+      if (request.lane_we[LaneStat0+index]) result.stat[index] = request.wdata.stat[index];
+    end
+    for (int index = 0; index < HintSlots; index++) begin
+      if (request.lane_we[LaneHint0+index]) result.hint[index] = request.wdata.hint[index];
+    end
+    return result;
+  endfunction
+
+  // Random stimulus; a light load leaves room after the first surplus round
+  int demand_top;
+  bit craft_rounds;
+
+  function automatic int pick(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  function automatic logic [RateW-1:0] random_rate(input int max_words);
+    if (chance(30)) return '0;
+    if (chance(40)) return RateW'(pick(1, 1023));
+    return RateW'(pick(0, max_words * 256));
+  endfunction
+
+  function automatic tc_conf_t random_conf(input int slot);
+    tc_conf_t conf;
+    conf.valid = chance(85);
+    conf.alloc_id = AllocW'((pick(0, (1 << AllocW) - 1) & ~(NumTcont - 1)) | slot);
+    conf.onu = OnuW'(pick(0, NumOnu - 1));
+    conf.src = src_e'(pick(0, 2));
+    conf.hint_en = chance(60);
+    conf.fixed_rate = random_rate(25);
+    conf.assured_rate = random_rate(60);
+    conf.max_words = chance(5) ? WordW'(MaxWord) : WordW'(pick(0, 400));
+    conf.weight = chance(20) ? '0 : WeightW'(pick(1, 255));
+    return conf;
+  endfunction
+
+  function automatic tc_state_t random_state();
+    tc_state_t state;
+    int grant;
+    state.demand = chance(5) ? WordW'(MaxWord) : WordW'(pick(0, demand_top));
+    state.rpt_age = AgeW'(pick(0, 7));
+    state.poll_age = chance(10) ? PollW'(pick(250, 255)) : PollW'(pick(0, 14));
+    state.fixed_frac = FracW'(pick(0, 255));
+    state.assured_frac = FracW'(pick(0, 255));
+    state.deficit = chance(60) ? '0 :
+        chance(10) ? DeficitW'(pick(MaxDeficit - 500, MaxDeficit)) : DeficitW'(pick(0, 2000));
+    state.hist0 = WordW'(pick(0, 300));
+    state.hist1 = WordW'(pick(0, 300));
+    state.hist2 = WordW'(pick(0, 300));
+    grant = pick(0, 300);
+    state.grant = WordW'(grant);
+    state.grant_fixed = WordW'(pick(0, grant));
+    state.alloc = chance(50);
+    state.alloc_fixed = chance(50);
+    state.next = SlotW'(pick(0, NumTcont - 1));
+    return state;
+  endfunction
+
+  function automatic stat_rec_t random_rec(input tc_conf_t conf, input int frame);
+    stat_rec_t rec;
+    int age;
+    age = chance(80) ? pick(1, 2) : pick(0, 255);
+    rec.valid = chance(60);
+    rec.alloc_id = chance(85) ? conf.alloc_id : AllocW'(pick(0, (1 << AllocW) - 1));
+    rec.frame = TagW'(frame - age);
+    rec.dbru = chance(60);
+    rec.bufocc = chance(5) ? WordW'(MaxWord) : WordW'(pick(0, demand_top + 200));
+    rec.words = WordW'(pick(0, 400));
+    return rec;
+  endfunction
+
+  function automatic hint_rec_t random_hint(input tc_conf_t conf, input int target);
+    hint_rec_t hint;
+    if (!HasHints) return '0;
+    hint.valid = chance(50);
+    hint.alloc_id = chance(85) ? conf.alloc_id : AllocW'(pick(0, (1 << AllocW) - 1));
+    hint.frame = chance(90) ? TagW'(target) : TagW'(target - 4);
+    hint.words = WordW'(pick(0, demand_top + 100));
+    return hint;
+  endfunction
+
+  function automatic logic [TcLanes-1:0] lane_bit(input int lane);
+    return TcLanes'(1) << lane;
+  endfunction
+
+  // A blind write of another requester into a lane the sweep never touches in this pass
+  function automatic tc_req_t random_intake();
+    tc_req_t request;
+    int      slot;
+    int      frame;
+    int      lane;
+    slot = pick(0, NumTcont - 1);
+    frame = int'(pass_ctx.frame);
+    request = '0;
+    request.slot = SlotW'(slot);
+    if (!HasHints || chance(50)) begin
+      lane = int'(pass_ctx.frame[0]);
+      request.lane_we = lane_bit(LaneStat0 + lane);
+      request.wdata.stat[lane] = random_rec(image_tc[slot].live, frame + 1);
+    end else begin
+      lane = (frame + pick(2, 4)) & 3;
+      request.lane_we = lane_bit(LaneHint0 + lane);
+      request.wdata.hint[lane] = random_hint(image_tc[slot].live, frame + 4);
+    end
+    return request;
+  endfunction
+
+  always @(negedge clk) begin
+    tc_stall     = 1'b0;
+    onu_stall    = 1'b0;
+    intake_valid = 1'b0;
+    if (contend) begin
+      tc_stall  = chance(stall_percent);
+      onu_stall = chance(stall_percent);
+      if (chance(intake_percent)) begin
+        intake_valid = 1'b1;
+        intake_req   = random_intake();
+      end
+    end
+  end
+
+  // Scenarios reached, so that a test cannot pass without exercising them
+  typedef struct packed {
+    int polls;
+    int probes;
+    int hints_used;
+    int charges;
+    int shortfalls;
+    int rounds;
+    int later_rounds;
+    int early_ends;
+    int cuts;
+    int open_turns;
+    int bypass_hits;
+  } reach_t;
+
+  reach_t reach;
+
+  always @(posedge clk) begin
+    if (rst_n && u_sweep.u_charge.offer_take &&
+        u_sweep.u_charge.charge_d.list != u_sweep.u_charge.offer_q.list) begin
+      reach.bypass_hits++;
+    end
+  end
+
+  // Model of the allocation rules, written from the specification
+  int      m_room;
+  int      m_weight;
+  bit      m_shortfall;
+  bit      m_open        [NumOnu];
+  bit      m_fixed_open  [NumOnu];
+  bit      m_armed       [NumOnu];
+  bit      m_charged     [NumOnu];
+  int      m_resume;
+  bit      m_turn_open;
+  counts_t wanted;
+  int      wanted_charges[     $];
+  int      wanted_resumes[     $];
+
+  function automatic int min2(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int onu_of(input int slot);
+    return int'(image_tc[slot].live.onu) % NumOnu;
+  endfunction
+
+  function automatic bit eligible(input int slot);
+    return image_tc[slot].live.valid && image_onu[onu_of(slot)].live.active;
+  endfunction
+
+  // Cost of an allocation beyond its data words
+  function automatic int extras_of(input int slot);
+    tc_entry_t entry;
+    int        onu;
+    int        words;
+    entry = image_tc[slot];
+    onu   = onu_of(slot);
+    if (entry.state.alloc) return 0;
+    words = (entry.live.src == SrcReport) ? 1 : 0;
+    if (!m_open[onu]) begin
+      words += int'(overhead[image_onu[onu].live.profile]);
+      if (m_armed[onu] && !m_charged[onu]) words += PloamWords;
+    end
+    return words;
+  endfunction
+
+  function automatic void allocate(input int slot, input int data, input bit fixed);
+    tc_entry_t entry;
+    int        onu;
+    int        cost;
+    entry = image_tc[slot];
+    onu   = onu_of(slot);
+    cost  = extras_of(slot) + data;
+    if (cost > m_room) begin
+      errors++;
+      $error("model: slot %0d charged %0d with %0d words of room", slot, cost, m_room);
+    end
+    m_room -= cost;
+    if (!entry.state.alloc) begin
+      if (m_open[onu]) begin
+        entry.state.next = image_onu[onu].list.head;
+      end else begin
+        entry.state.next = SlotW'(slot);
+        if (m_armed[onu] && !m_charged[onu]) begin
+          m_charged[onu] = 1'b1;
+          wanted_charges.push_back(onu * 2 + int'(fixed));
+          reach.charges++;
+        end
+        m_open[onu] = 1'b1;
+        if (fixed) m_fixed_open[onu] = 1'b1;
+      end
+      image_onu[onu].list.head = SlotW'(slot);
+      if (fixed) image_onu[onu].list.fixed_head = SlotW'(slot);
+    end
+    entry.state.grant = WordW'(min2(int'(entry.state.grant) + data, MaxWord));
+    entry.state.alloc = 1'b1;
+    entry.state.poll_age = '0;
+    if (fixed) begin
+      entry.state.grant_fixed = WordW'(data);
+      entry.state.alloc_fixed = 1'b1;
+    end
+    image_tc[slot] = entry;
+  endfunction
+
+  // Whole words of a credit; the fraction is kept
+  function automatic int credit_words(input int frac, input int rate, output int new_frac);
+    int credit;
+    credit   = frac + rate;
+    new_frac = credit % 256;
+    return min2(credit / 256, MaxWord);
+  endfunction
+
+  // Demand, steps 1 to 5
+  function automatic void model_demand(input int slot);
+    tc_entry_t entry;
+    stat_rec_t rec;
+    int        lane;
+    int        sent;
+    int        age;
+    int        demand;
+    int        sent_then;
+    bit        applied;
+    entry = image_tc[slot];
+    lane = (int'(pass_ctx.frame) + 1) % 2;
+    rec = entry.stat[lane];
+    demand = int'(entry.state.demand);
+    applied = 1'b0;
+
+    case (pass_ctx.last_map)
+      MapNormal: sent = int'(entry.state.grant);
+      MapFallback: sent = int'(entry.state.grant_fixed);
+      default: sent = 0;
+    endcase
+    entry.state.hist2 = entry.state.hist1;
+    entry.state.hist1 = entry.state.hist0;
+    entry.state.hist0 = WordW'(sent);
+
+    if (rec.valid) begin
+      entry.stat[lane] = '0;
+      if (!entry.live.valid || entry.live.alloc_id != rec.alloc_id) begin
+        wanted.drop_unprov++;
+      end else begin
+        age = (int'(pass_ctx.frame) - int'(rec.frame) + 256) % 256;
+        if (age != 1 && age != 2) begin
+          wanted.drop_late++;
+        end else if (entry.live.src == SrcReport) begin
+          if (rec.dbru) begin
+            demand = int'(rec.bufocc) - int'(entry.state.hist0);
+            if (age == 2) demand -= int'(entry.state.hist1);
+            demand = max2(demand, 0);
+            entry.state.rpt_age = '0;
+            applied = 1'b1;
+          end
+        end else if (entry.live.src == SrcMonitor) begin
+          if (rec.dbru) wanted.drop_not_report++;
+          sent_then = (age == 1) ? int'(entry.state.hist1) : int'(entry.state.hist2);
+          if (sent_then > 0) begin
+            if (int'(rec.words) >= sent_then) begin
+              demand = min2(sent_then + max2(sent_then / 2, int'(sched.min_grant)), MaxWord);
+            end else begin
+              demand = int'(rec.words);
+            end
+            entry.state.rpt_age = '0;
+            applied = 1'b1;
+          end
+        end else begin
+          if (rec.dbru) wanted.drop_not_report++;
+        end
+      end
+    end
+
+    if (!applied) begin
+      if (entry.live.src == SrcReport) demand = max2(demand - int'(entry.state.hist0), 0);
+      entry.state.rpt_age = AgeW'(min2(int'(entry.state.rpt_age) + 1, 7));
+      if (entry.state.rpt_age > MaxAge) demand = 0;
+    end
+    if (entry.live.src == SrcFixed || !entry.live.valid) demand = 0;
+    entry.state.demand = WordW'(demand);
+    entry.state.poll_age = PollW'(min2(int'(entry.state.poll_age) + 1, 255));
+
+    entry.state.grant = '0;
+    entry.state.grant_fixed = '0;
+    entry.state.alloc = 1'b0;
+    entry.state.alloc_fixed = 1'b0;
+    entry.state.next = '0;
+    image_tc[slot] = entry;
+  endfunction
+
+  function automatic void forget_credit(input int slot);
+    image_tc[slot].state.fixed_frac = '0;
+    image_tc[slot].state.assured_frac = '0;
+    image_tc[slot].state.deficit = '0;
+  endfunction
+
+  function automatic void model_fixed();
+    m_room = max2(FrameWords - int'(prefix), 0);
+    m_shortfall = 1'b0;
+    m_weight = 0;
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      m_open[onu] = 1'b0;
+      m_fixed_open[onu] = 1'b0;
+    end
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      int frac;
+      int words;
+      bit poll;
+      tc_state_t state;
+      model_demand(slot);
+      if (!eligible(slot)) begin
+        forget_credit(slot);
+        continue;
+      end
+      words = credit_words(int'(image_tc[slot].state.fixed_frac),
+                           int'(image_tc[slot].live.fixed_rate), frac);
+      image_tc[slot].state.fixed_frac = FracW'(frac);
+      state = image_tc[slot].state;
+      poll = image_tc[slot].live.src == SrcReport && words == 0 &&
+          (state.poll_age >= sched.poll_interval || (state.demand > 0 && state.rpt_age >= 2));
+      if (poll) reach.polls++;
+      if (words > 0 || poll) begin
+        if (m_room >= extras_of(slot) + words) begin
+          allocate(slot, words, 1'b1);
+        end else if (words > 0) begin
+          m_shortfall = 1'b1;
+          wanted.shortfall++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void model_assured();
+    int lane;
+    int target;
+    lane = (int'(pass_ctx.frame) + 1) % 4;
+    target = (int'(pass_ctx.frame) + 1) % 256;
+    m_weight = 0;
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      hint_rec_t hint;
+      tc_conf_t  conf;
+      int        frac;
+      int        credit;
+      int        want;
+      int        grant;
+      int        extras;
+      int        demand;
+      int        granted;
+      conf = image_tc[slot].live;
+      hint = image_tc[slot].hint[lane];
+      if (HasHints && hint.valid) begin
+        image_tc[slot].hint[lane] = '0;
+        if (eligible(
+                slot
+            ) && conf.hint_en && hint.alloc_id == conf.alloc_id && int'(hint.frame) == target) begin
+          reach.hints_used++;
+          if (hint.words > image_tc[slot].state.demand) image_tc[slot].state.demand = hint.words;
+        end else begin
+          wanted.hint_drop++;
+        end
+      end
+      if (!eligible(slot)) begin
+        forget_credit(slot);
+        continue;
+      end
+      credit = credit_words(int'(image_tc[slot].state.assured_frac), int'(conf.assured_rate), frac);
+      image_tc[slot].state.assured_frac = FracW'(frac);
+      demand = int'(image_tc[slot].state.demand);
+      granted = int'(image_tc[slot].state.grant);
+      want = min2(credit, min2(max2(demand - granted, 0), max2(int'(conf.max_words) - granted, 0)));
+      if (want > 0) begin
+        extras = extras_of(slot);
+        grant  = (m_room < extras) ? 0 : min2(want, m_room - extras);
+        if (grant > 0) allocate(slot, grant, 1'b0);
+        if (grant < want) begin
+          m_shortfall = 1'b1;
+          wanted.shortfall++;
+        end
+      end
+      granted = int'(image_tc[slot].state.grant);
+      if (conf.weight > 0 && demand > granted && int'(conf.max_words) > granted) begin
+        m_weight += int'(conf.weight);
+      end
+    end
+  endfunction
+
+  function automatic int model_quantum();
+    if (m_weight == 0) return int'(sched.min_grant);
+    return max2((FrameWords + m_weight - 1) / m_weight, int'(sched.min_grant));
+  endfunction
+
+  // One surplus round; false when the round cut a slot, which ends the surplus rounds
+  function automatic bit model_round(input int round_index, input int round_quantum);
+    bit turn;
+    int first;
+    int next_weight;
+    int min_grant;
+    first = m_resume;
+    next_weight = 0;
+    min_grant = int'(sched.min_grant);
+    turn = m_turn_open;
+    if (round_index == 0) m_turn_open = 1'b0;
+    for (int step = 0; step < NumTcont; step++) begin
+      int        slot;
+      tc_entry_t entry;
+      int        got;
+      int        demand;
+      int        maximum;
+      int        weight;
+      int        extras;
+      int        grant;
+      int        want;
+      longint    allowance;
+      if (m_room == 0) begin
+        reach.early_ends++;
+        break;
+      end
+      slot  = (first + step) % NumTcont;
+      entry = image_tc[slot];
+      if (!eligible(slot)) begin
+        image_tc[slot].state.deficit = '0;
+        continue;
+      end
+      got = int'(entry.state.grant);
+      demand = int'(entry.state.demand);
+      maximum = int'(entry.live.max_words);
+      weight = int'(entry.live.weight);
+
+      // Probe
+      if (round_index == 0 && entry.live.src == SrcMonitor && demand == 0 && maximum > 0 &&
+          !entry.state.alloc && entry.state.poll_age >= sched.poll_interval) begin
+        want = min2(min_grant, maximum);
+        if (m_room >= extras_of(slot) + want) begin
+          allocate(slot, want, 1'b0);
+          reach.probes++;
+        end
+        continue;
+      end
+
+      if (weight == 0 || demand <= got || maximum <= got) begin
+        image_tc[slot].state.deficit = '0;
+        continue;
+      end
+
+      allowance = longint'(entry.state.deficit) + longint'(weight) * longint'(round_quantum);
+
+      // A slot cut at the end of the last surplus pass starts round 1 with its deficit alone
+      if (round_index == 0 && step == 0 && turn && entry.state.deficit != '0) begin
+        allowance = longint'(entry.state.deficit);
+        reach.open_turns++;
+      end
+      if (allowance > MaxDeficit) allowance = MaxDeficit;
+      want = min2(demand - got, maximum - got);
+      if (allowance < want) want = int'(allowance);
+      extras = extras_of(slot);
+      if (want + extras <= m_room) begin
+        // Whole grant
+        grant = want;
+        allocate(slot, grant, 1'b0);
+        m_resume = (slot + 1) % NumTcont;
+      end else begin
+        // Cut by the room: the rounds end here, resume here and leave at least G owed
+        grant = (m_room < extras) ? 0 : min2(m_room - extras, max2(want - min_grant, 0));
+        if (grant < min_grant) grant = 0;
+        if (grant > 0) allocate(slot, grant, 1'b0);
+        m_resume = slot;
+      end
+      wanted_resumes.push_back(m_resume * 2 + ((m_resume == slot) ? 1 : 0));
+      if (grant == demand - got || grant == maximum - got) begin
+        image_tc[slot].state.deficit = '0;
+      end else begin
+        image_tc[slot].state.deficit = DeficitW'(allowance - longint'(grant));
+      end
+      if (demand - got - grant > 0 && maximum - got - grant > 0) next_weight += weight;
+      if (m_resume == slot) begin
+        reach.cuts++;
+        m_turn_open = 1'b1;
+        m_weight = 0;
+        return 1'b0;
+      end
+    end
+    m_weight = next_weight;
+    return 1'b1;
+  endfunction
+
+  // SRAM access through the testbench's own requesters
+  task automatic load_tc(input int slot);
+    @(negedge clk);
+    load_valid = 1'b1;
+    load_req   = '{lane_we: '1, slot: SlotW'(slot), wdata: image_tc[slot]};
+    @(posedge clk);
+    while (!tc_gnt[TcReqCfgSweep]) @(posedge clk);
+    @(negedge clk);
+    load_valid = 1'b0;
+  endtask
+
+  task automatic load_onu(input int onu);
+    @(negedge clk);
+    onu_load_valid = 1'b1;
+    onu_load_req   = '{lane_we: '1, onu: OnuW'(onu), wdata: image_onu[onu]};
+    @(posedge clk);
+    while (!onu_gnt[OnuReqCfgSweep]) @(posedge clk);
+    @(negedge clk);
+    onu_load_valid = 1'b0;
+  endtask
+
+  task automatic preload();
+    for (int slot = 0; slot < NumTcont; slot++) load_tc(slot);
+    for (int onu = 0; onu < NumOnu; onu++) load_onu(onu);
+    repeat (ReadLatency + 2) @(negedge clk);
+  endtask
+
+  task automatic peek_tc(input int slot, output tc_entry_t entry);
+    @(negedge clk);
+    peek_valid = 1'b1;
+    peek_req   = '{lane_we: '0, slot: SlotW'(slot), wdata: '0};
+    @(posedge clk);
+    while (!tc_gnt[TcReqCmd]) @(posedge clk);
+    @(negedge clk);
+    peek_valid = 1'b0;
+    while (!tc_rvalid[TcReqCmd]) @(negedge clk);
+    entry = tc_rdata;
+  endtask
+
+  task automatic peek_onu(input int onu, output onu_entry_t entry);
+    @(negedge clk);
+    onu_peek_valid = 1'b1;
+    onu_peek_req   = '{lane_we: '0, onu: OnuW'(onu), wdata: '0};
+    @(posedge clk);
+    while (!onu_gnt[OnuReqCmd]) @(posedge clk);
+    @(negedge clk);
+    onu_peek_valid = 1'b0;
+    while (!onu_rvalid[OnuReqCmd]) @(negedge clk);
+    entry = onu_rdata;
+  endtask
+
+  function automatic tc_entry_t as_stored(input tc_entry_t entry);
+    tc_entry_t result;
+    result = entry;
+    if (!HasHints) result.hint = '0;
+    return result;
+  endfunction
+
+  // Every lane of every entry against the expected image
+  task automatic check_image(input string what);
+    int mismatches;
+    mismatches = 0;
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      tc_entry_t expected;
+      peek_tc(slot, entry);
+      expected = as_stored(image_tc[slot]);
+      if (entry !== expected) begin
+        mismatches++;
+        if (mismatches <= 4) begin
+          $error("%s: slot %0d differs", what, slot);
+          if (entry.state !== expected.state) begin
+            $display("  state    got %p", entry.state);
+            $display("  state    exp %p", expected.state);
+          end
+          if (entry.stat !== expected.stat) $display("  status lanes differ");
+          if (entry.hint !== expected.hint) $display("  hint lanes differ");
+          if (entry.live !== expected.live || entry.shadow !== expected.shadow) begin
+            $display("  configuration lanes differ");
+          end
+        end
+      end
+    end
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      onu_entry_t entry;
+      peek_onu(onu, entry);
+      if (entry !== image_onu[onu]) begin
+        mismatches++;
+        $error("%s: ONU %0d got %p expected %p", what, onu, entry, image_onu[onu]);
+      end
+    end
+    errors += mismatches;
+  endtask
+
+  function automatic string show_counts(input counts_t counts);
+    return $sformatf(
+        "unprov %0d not-report %0d late %0d hint %0d shortfall %0d",
+        counts.drop_unprov,
+        counts.drop_not_report,
+        counts.drop_late,
+        counts.hint_drop,
+        counts.shortfall
+    );
+  endfunction
+
+  function automatic bit same_list(input int first[$], input int second[$]);
+    if (first.size() != second.size()) return 1'b0;
+    foreach (first[index]) begin
+      if (first[index] != second[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_counts(input string what);
+    if (seen != wanted) begin
+      errors++;
+      $error("%s: events %s, expected %s", what, show_counts(seen), show_counts(wanted));
+    end
+    if (!same_list(seen_charges, wanted_charges)) begin
+      errors++;
+      $error("%s: PLOAMu charges %p, expected %p", what, seen_charges, wanted_charges);
+    end
+    if (!same_list(seen_resumes, wanted_resumes)) begin
+      errors++;
+      $error("%s: resume pointers %p, expected %p", what, seen_resumes, wanted_resumes);
+    end
+  endfunction
+
+  function automatic void check_results(input string what, input bit with_weight);
+    logic [NumOnu-1:0] open_expected;
+    logic [NumOnu-1:0] fixed_expected;
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      open_expected[onu]  = m_open[onu];
+      fixed_expected[onu] = m_fixed_open[onu];
+    end
+    if (int'(room) != m_room) begin
+      errors++;
+      $error("%s: room %0d, expected %0d", what, room, m_room);
+    end
+    if (shortfall !== m_shortfall) begin
+      errors++;
+      $error("%s: shortfall %b, expected %b", what, shortfall, m_shortfall);
+    end
+    if (with_weight && int'(weight_sum) != m_weight) begin
+      errors++;
+      $error("%s: weight sum %0d, expected %0d", what, weight_sum, m_weight);
+    end
+    if (open_vec !== open_expected || fixed_open_vec !== fixed_expected) begin
+      errors++;
+      $error("%s: open %b fixed %b, expected %b and %b", what, open_vec, fixed_open_vec,
+             open_expected, fixed_expected);
+    end
+    check_counts(what);
+  endfunction
+
+  // Sweep control as the frame sequencer and the surplus unit drive it
+  int worst_cycles;
+  int sweeps_timed;
+  bit started;
+  bit start_turn;
+
+  function automatic void clear_seen();
+    seen   = '{default: 0};
+    wanted = '{default: 0};
+    seen_charges.delete();
+    wanted_charges.delete();
+    seen_resumes.delete();
+    wanted_resumes.delete();
+    done_count = 0;
+  endfunction
+
+  task automatic pulse_start(input sweep_mode_e mode, input int round_index,
+                             input int round_quantum, input int first);
+    @(negedge clk);
+    case (mode)
+      SweepFixed: begin
+        phase = PhFixed;
+        phase_start = 1'b1;
+      end
+      SweepAssured: begin
+        phase = PhAssured;
+        phase_start = 1'b1;
+      end
+      default: begin
+        phase       = PhSurplus;
+        round_start = 1'b1;
+        turn_open   = start_turn;
+        round       = 2'(round_index);
+        quantum     = WordW'(round_quantum);
+        first_slot  = SlotW'(first);
+      end
+    endcase
+    @(negedge clk);
+    phase_start = 1'b0;
+    round_start = 1'b0;
+    turn_open   = 1'b0;
+  endtask
+
+  task automatic run_sweep(input string what, input sweep_mode_e mode, input int round_index,
+                           input int round_quantum, input int first, input bit timed);
+    int start_cycle;
+    int cycles;
+    contend = (stall_percent > 0 || intake_percent > 0);
+    if (started) begin
+      started = 1'b0;
+      craft_rounds = 1'b0;
+    end else begin
+      pulse_start(mode, round_index, round_quantum, first);
+    end
+    start_cycle = int'(cycle) - 1;
+    while (done_count == 0 && int'(cycle) - start_cycle < SweepTimeout) @(negedge clk);
+    contend = 1'b0;
+    if (done_count == 0) begin
+      errors++;
+      $error("%s: no done after %0d cycles", what, SweepTimeout);
+      return;
+    end
+    cycles = done_cycle - start_cycle;
+    repeat (4) @(negedge clk);
+    if (done_count != 1) begin
+      errors++;
+      $error("%s: done pulsed %0d times", what, done_count);
+    end
+    if (timed) begin
+      sweeps_timed++;
+      worst_cycles = max2(worst_cycles, cycles);
+      if (cycles > 2 * NumTcont + SweepSlack) begin
+        errors++;
+        $error("%s: %0d cycles for %0d slots", what, cycles, NumTcont);
+      end
+    end
+  endtask
+
+  // One pass: fixed sweep, assured sweep and the surplus rounds, each checked in full
+  task automatic run_pass(input string name);
+    bit timed;
+    timed = (stall_percent == 0 && intake_percent == 0);
+
+    clear_seen();
+    model_fixed();
+    run_sweep({name, " fixed"}, SweepFixed, 0, 0, 0, timed);
+    reach.shortfalls += wanted.shortfall;
+    check_results({name, " fixed"}, 1'b0);
+    check_image({name, " fixed"});
+
+    clear_seen();
+    model_assured();
+    run_sweep({name, " assured"}, SweepAssured, 0, 0, 0, timed);
+    reach.shortfalls += wanted.shortfall;
+    check_results({name, " assured"}, 1'b1);
+    check_image({name, " assured"});
+
+    if (m_shortfall || m_room == 0) return;
+    for (int round_index = 0; round_index < Config.max_rounds; round_index++) begin
+      int    round_quantum;
+      int    first;
+      bit    whole;
+      string what;
+      if (round_index > 0 && (m_weight == 0 || m_room == 0)) break;
+      what = $sformatf("%s round %0d", name, round_index + 1);
+      reach.rounds++;
+      if (round_index > 0) reach.later_rounds++;
+      clear_seen();
+      round_quantum = model_quantum();
+      first = m_resume;
+      start_turn = m_turn_open;
+      whole = model_round(round_index, round_quantum);
+      run_sweep(what, SweepSurplus, round_index, round_quantum, first,
+                timed && whole && m_room != 0);
+      check_results(what, 1'b1);
+      check_image(what);
+      if (!whole) break;
+    end
+  endtask
+
+  // Stimulus for a pass; the first one starts from scratch, later ones keep the state
+  task automatic new_pass(input bit fresh, input bit tight);
+    int frame;
+    frame = fresh ? pick(0, 255) : int'(pass_ctx.frame) + 1;
+    pass_ctx.frame = TagW'(frame);
+    pass_ctx.last_map = map_status_e'(pick(0, 2));
+    sched.min_grant = chance(20) ? WordW'(1) : WordW'(pick(1, 40));
+    sched.poll_interval = (demand_top < 100) ? PollW'(pick(1, 2)) : PollW'(pick(1, 12));
+    sched.deadline = CycleW'(DeadlineDefault);
+    for (int profile = 0; profile < MaxProfiles; profile++) begin
+      overhead[profile] = WordW'(chance(20) ? 0 : pick(1, 25));
+    end
+    prefix = tight ? WordW'(pick(FrameWords - 250, FrameWords)) : WordW'(pick(0, 120));
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      m_armed[onu]   = chance(30);
+      m_charged[onu] = 1'b0;
+      if (fresh || chance(10)) begin
+        image_onu[onu].live.active = chance(85);
+        image_onu[onu].live.profile = ProfileW'(pick(0, MaxProfiles - 1));
+        image_onu[onu].shadow = onu_conf_t'(3'(pick(0, 7)));
+        image_onu[onu].list.head = SlotW'(pick(0, NumTcont - 1));
+        image_onu[onu].list.fixed_head = SlotW'(pick(0, NumTcont - 1));
+      end
+    end
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      int lane;
+      if (fresh || chance(10)) begin
+        image_tc[slot].shadow = random_conf(slot);
+        image_tc[slot].live   = random_conf(slot);
+      end
+      if (demand_top < 100 && image_tc[slot].live.weight != '0) begin
+        image_tc[slot].live.weight = WeightW'(pick(1, 4));
+      end
+      lane = (frame + 1) % 2;
+      image_tc[slot].stat[lane] = random_rec(image_tc[slot].live, frame);
+
+      // Idle monitored T-CONTs that round 1 may probe
+      if (demand_top < 100 && chance(15)) begin
+        image_tc[slot].live.src = SrcMonitor;
+        image_tc[slot].live.fixed_rate = '0;
+        image_tc[slot].state.demand = '0;
+        image_tc[slot].state.rpt_age = AgeW'(6);
+        image_tc[slot].state.poll_age = PollW'(pick(2, 20));
+        image_tc[slot].stat[lane].valid = 1'b0;
+      end
+      if (fresh) begin
+        image_tc[slot].state   = random_state();
+        image_tc[slot].stat[0] = random_rec(image_tc[slot].live, frame);
+        image_tc[slot].stat[1] = random_rec(image_tc[slot].live, frame);
+        for (int index = 0; index < HintSlots; index++) begin
+          image_tc[slot].hint[index] = random_hint(image_tc[slot].live, frame + 1);
+        end
+      end
+      lane = (frame + 1) % 4;
+      image_tc[slot].hint[lane] = random_hint(image_tc[slot].live, frame + 1);
+      if (!HasHints) image_tc[slot].hint = '0;
+    end
+    if (craft_rounds) craft_second_round();
+    @(negedge clk);
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      ploam_armed[onu]   = m_armed[onu];
+      ploam_charged[onu] = 1'b0;
+    end
+    preload();
+  endtask
+
+  // A load that round 1 serves in full while one T-CONT still wants more, so that round 2 runs:
+  // monitored T-CONTs keep their demand when no record arrives, and only one of them has both
+  // a low weight and a large demand
+  function automatic void craft_second_round();
+    int lane;
+    lane = (int'(pass_ctx.frame) + 1) % 2;
+    prefix = '0;
+    sched.min_grant = WordW'(1);
+    m_turn_open = 1'b0;
+    for (int onu = 0; onu < NumOnu; onu++) image_onu[onu].live.active = 1'b1;
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      entry = image_tc[slot];
+      entry.live.valid = (slot % 4 == 0);
+      entry.live.src = SrcMonitor;
+      entry.live.fixed_rate = '0;
+      entry.live.assured_rate = '0;
+      entry.live.max_words = WordW'(MaxWord);
+      entry.live.weight = (slot == 0) ? WeightW'(1) : WeightW'(50);
+      entry.state.demand = (slot == 0) ? WordW'(300) : WordW'(10);
+      entry.state.rpt_age = '0;
+      entry.state.deficit = '0;
+      entry.state.poll_age = '0;
+      entry.stat[lane].valid = 1'b0;
+      entry.hint = '0;
+      image_tc[slot] = entry;
+    end
+  endfunction
+
+  // Abandon before any write and start the same sweep again in the next cycle: the reads still
+  // out must not reach the new sweep
+  task automatic abandon_early(input string name);
+    int wait_cycles;
+    new_pass(1'b0, 1'b0);
+    clear_seen();
+    sweep_writes = 0;
+    wait_cycles  = pick(1, 6);
+    pulse_start(SweepFixed, 0, 0, 0);
+    repeat (wait_cycles - 1) @(negedge clk);
+    abandon = 1'b1;
+    @(negedge clk);
+    abandon = 1'b0;
+    phase_start = 1'b1;
+    @(negedge clk);
+    phase_start = 1'b0;
+    if (sweep_writes != 0 || done_count != 0 || seen_charges.size() != 0) begin
+      errors++;
+      $error("%s: the abandoned sweep wrote %0d slots", name, sweep_writes);
+    end
+    started = 1'b1;
+    run_pass(name);
+  endtask
+
+  // Abandon in mid-sweep: the engine must fall silent at once and never report done
+  task automatic abandon_late(input string name);
+    int wait_cycles;
+    new_pass(1'b0, 1'b0);
+    clear_seen();
+    wait_cycles = pick(12, 2 * NumTcont);
+    stall_percent = 20;
+    intake_percent = 20;
+    contend = 1'b1;
+    pulse_start(chance(50) ? SweepFixed : SweepAssured, 0, 0, 0);
+    repeat (wait_cycles) @(negedge clk);
+    abandon = 1'b1;
+    @(negedge clk);
+    abandon = 1'b0;
+    for (int step = 0; step < 4 * NumTcont; step++) begin
+      @(negedge clk);
+      if (sweep_tc_valid || sweep_onu_valid || done_count != 0) begin
+        errors++;
+        $error("%s: engine still active %0d cycles after abandon", name, step + 1);
+        break;
+      end
+    end
+    contend = 1'b0;
+    stall_percent = 0;
+    intake_percent = 0;
+
+    // What the abandoned sweep left is the next pass's starting point
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      peek_tc(slot, entry);
+      image_tc[slot] = entry;
+    end
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      onu_entry_t entry;
+      peek_onu(onu, entry);
+      image_onu[onu] = entry;
+    end
+  endtask
+
+  initial begin
+    string test;
+    int    passes;
+    if (!$value$plusargs("TEST=%s", test)) test = "sweep_basic";
+    passes = 24;
+    demand_top = 500;
+    void'($value$plusargs("PASSES=%d", passes));
+
+    // The stage registers hold no data before the first slot, so the checks inside the
+    // combinational steps wait for the end of reset
+    $assertoff(0, u_sweep);
+    rst_n = 1'b0;
+    errors = 0;
+    contend = 1'b0;
+    stall_percent = 0;
+    intake_percent = 0;
+    worst_cycles = 0;
+    sweeps_timed = 0;
+    started = 1'b0;
+    reach = '0;
+    m_resume = 0;
+    intake_valid = 1'b0;
+    intake_req = '0;
+    load_valid = 1'b0;
+    load_req = '0;
+    peek_valid = 1'b0;
+    peek_req = '0;
+    onu_load_valid = 1'b0;
+    onu_load_req = '0;
+    onu_peek_valid = 1'b0;
+    onu_peek_req = '0;
+    phase = PhIdle;
+    phase_start = 1'b0;
+    abandon = 1'b0;
+    round_start = 1'b0;
+    round = '0;
+    quantum = '0;
+    first_slot = '0;
+    turn_open = 1'b0;
+    m_turn_open = 1'b0;
+    pass_ctx = '0;
+    sched = '0;
+    overhead = '0;
+    prefix = '0;
+    ploam_armed = '0;
+    ploam_charged = '0;
+    for (int slot = 0; slot < NumTcont; slot++) image_tc[slot] = '0;
+    for (int onu = 0; onu < NumOnu; onu++) image_onu[onu] = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $asserton(0, u_sweep);
+    repeat (2) @(negedge clk);
+
+    case (test)
+      "sweep_basic": begin
+        // Roomy passes, first without and then with contention
+        for (int pass = 0; pass < passes; pass++) begin
+          stall_percent = (pass % 2 == 0) ? 0 : 25;
+          intake_percent = (pass % 2 == 0) ? 0 : 30;
+          demand_top = (pass % 3 == 2) ? 40 : 500;
+          craft_rounds = (pass == passes / 2);
+          new_pass(pass == 0, 1'b0);
+          run_pass($sformatf("pass %0d", pass));
+        end
+      end
+      "sweep_tight": begin
+        // Little room: refused and cut grants, rounds that end early
+        for (int pass = 0; pass < passes; pass++) begin
+          stall_percent  = (pass % 3 == 2) ? 30 : 0;
+          intake_percent = (pass % 3 == 2) ? 30 : 0;
+          new_pass(pass == 0, chance(70));
+          run_pass($sformatf("pass %0d", pass));
+        end
+      end
+      "sweep_abandon": begin
+        new_pass(1'b1, 1'b0);
+        run_pass("warm-up");
+        for (int pass = 0; pass < passes; pass++) begin
+          if (pass % 2 == 0) abandon_early($sformatf("early abandon %0d", pass));
+          else abandon_late($sformatf("late abandon %0d", pass));
+        end
+        new_pass(1'b0, 1'b0);
+        run_pass("after abandon");
+      end
+      default: begin
+        errors++;
+        $error("unknown test %s", test);
+      end
+    endcase
+
+    $display("reached: %0d polls, %0d probes, %0d hints used, %0d PLOAMu charges", reach.polls,
+             reach.probes, reach.hints_used, reach.charges);
+    $display("reached: %0d shortfalls, %0d rounds, %0d later rounds, %0d early ends, %0d cuts",
+             reach.shortfalls, reach.rounds, reach.later_rounds, reach.early_ends, reach.cuts);
+    $display("reached: %0d list heads taken from writes still in flight, %0d open turns served",
+             reach.bypass_hits, reach.open_turns);
+    if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
+        reach.later_rounds == 0 || reach.bypass_hits == 0 || reach.open_turns == 0 || (HasHints && reach.hints_used == 0)))
+    begin
+      errors++;
+      $error("sweep_basic missed a scenario");
+    end
+    if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0)) begin
+      errors++;
+      $error("sweep_tight missed a scenario");
+    end
+    if (sweeps_timed != 0) begin
+      $display("worst sweep without contention: %0d cycles for %0d slots (limit %0d)",
+               worst_cycles, NumTcont, 2 * NumTcont + SweepSlack);
+    end
+    if (errors != 0) begin
+      $fatal(1, "%s: %0d errors", test, errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > 2_000_000) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+endmodule
