@@ -79,14 +79,14 @@ module olv_pk_quiet
     return vec & ~below;
   endfunction
 
-  function automatic quiet_status_e check(input quiet_req_t req, input logic [Depth-1:0] free);
+  function automatic quiet_status_e check(input quiet_req_t req, input logic [Depth-1:0] vacant);
     if (32'(req.offset) < MinOffset) begin
       return QuietTooLate;
     end
     if (req.words == '0) begin
       return QuietMalformed;
     end
-    if (free == '0) begin
+    if (vacant == '0) begin
       return QuietFull;
     end
     return QuietAccepted;
