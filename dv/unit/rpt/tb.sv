@@ -531,7 +531,10 @@ module tb;
   int unsigned stat_in_strobe;
   int unsigned hint_in_strobe;
   int unsigned drain_exits;
+  int unsigned drain_ready;
   int unsigned hint_stalls;
+  bit          stat_old;
+  bit          hint_old;
 
   // Frame of the current cycle as the specification defines it: the strobe's cycle is its own
   bit          enabled;
@@ -614,6 +617,19 @@ module tb;
 
       // The port is open from the cycle after the first strobe
       if (quiet_hints && enabled && !hint_ready) hint_stalls++;
+
+      // With nothing older than the current frame outstanding, both units must report drained
+      stat_old = 0;
+      hint_old = 0;
+      foreach (stat_expected[index]) if (stat_expected[index].epoch != epoch) stat_old = 1;
+      foreach (hint_expected[index]) if (hint_expected[index].epoch != epoch) hint_old = 1;
+      if (!stat_old) begin
+        if (stat_expected.size() >= 2) drain_ready++;
+        check(rpt_drained, "intake not drained with only current-frame records outstanding");
+      end
+      if (!hint_old) begin
+        check(hint_drained, "hint port not drained with only current-frame hints outstanding");
+      end
 
       // Accept and tag exactly as the specification reads
       if (fs_strobe && init_done) begin
@@ -773,6 +789,7 @@ module tb;
     stat_in_strobe = 0;
     hint_in_strobe = 0;
     drain_exits = 0;
+    drain_ready = 0;
     hint_stalls = 0;
 
     // Demand update
@@ -807,6 +824,8 @@ module tb;
           "HINT_REJECT %0d, expected %0d", reject_seen, reject_expected));
     check(stat_in_strobe > 100 && hint_in_strobe > 100, "records and hints in strobe cycles");
     check(drain_exits > 1000, "drain phases ended");
+    check(drain_ready > 1000, $sformatf(
+          "drained checked with records queued in %0d cycles", drain_ready));
 
     if (errors == 0) begin
       $display("rpt: %0d checks passed; %0d status and %0d hint writes, %0d drains", checks,
