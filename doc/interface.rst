@@ -658,11 +658,12 @@ Surplus rounds
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
 Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 visited all its slots and ended
-with W above 0 and R above 0. For each round, with R and W at its start and the minimum grant G:
-
-* the quantum Q is G when W = 0, and otherwise the larger of ceil(F / W) and G (sized from the
-  whole frame, not the room left, so that it stays steady from frame to frame),
-* the round visits the slots starting at the resume pointer P and wrapping, N slots.
+with W above 0 and R above 0. The quantum Q is set once per pass from the W of round 1 and the
+minimum grant G: Q is G when W = 0, and otherwise the larger of ceil(F / W) and G. Every round of
+the pass uses this Q. Sizing it from the whole frame rather than the room left, and keeping it for
+the later rounds, makes every visit worth the same, so a T-CONT that comes first in a later round
+gains nothing over the others. Each round visits N slots, starting at the resume pointer P and
+wrapping.
 
 For each visited eligible slot, with its data words so far x, demand D and maximum M:
 

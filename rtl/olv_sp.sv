@@ -2,10 +2,10 @@
 //
 // At the start of the surplus phase we either skip the rounds (shortfall or no room) or take the
 // weight sum W left by the assured sweep and size the quantum as the larger of ceil(F / W) and
-// the minimum grant, with a sequential divider. Sizing from the frame rather than the room left
-// keeps the quantum steady from frame to frame, which the fairness bound relies on. Each round is
-// a sweep from the resume pointer, and when it ends the new room and weight sum decide whether
-// another one runs (a round cut short by the room comes back with a weight sum of 0). The sweep
+// the minimum grant, with a sequential divider. Every round of the pass uses that one quantum.
+// Sizing it from the frame rather than the room left, and keeping it for the later rounds, keeps
+// every visit worth the same, which the fairness bound relies on. Each round is a sweep from the
+// resume pointer, and when it ends the new room and weight sum decide whether another one runs (a round cut short by the room comes back with a weight sum of 0). The sweep
 // moves the resume pointer past every whole surplus grant and onto a cut slot, whose turn stays
 // open so that the next pass serves its deficit before adding a quantum.
 
@@ -150,9 +150,8 @@ module olv_sp
           StRound: begin
             if (sweep_done) begin
               if (more_rounds) begin
-                weight_q <= weight_sum;
-                round_q  <= round_q + RoundW'(1);
-                state_q  <= StSize;
+                round_q <= round_q + RoundW'(1);
+                state_q <= StLaunch;
               end else begin
                 done_q  <= 1'b1;
                 state_q <= StIdle;

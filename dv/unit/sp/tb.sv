@@ -572,11 +572,12 @@ module tb;
     last = ladder_round(rank);
     if (last == 0) return 0;
     demand = $urandom_range(1, 20);
+    // Every round of a pass uses the quantum of round 1, sized from the whole population
+    tier_weight = 0;
+    for (int unsigned other = 0; other < LadderSlots; other++) begin
+      if (ladder_round(other) >= 1) tier_weight += ladder_weight(other);
+    end
     for (int unsigned round_index = 1; round_index < last; round_index++) begin
-      tier_weight = 0;
-      for (int unsigned other = 0; other < LadderSlots; other++) begin
-        if (ladder_round(other) >= round_index) tier_weight += ladder_weight(other);
-      end
       demand += ladder_weight(rank) * round_quantum(FrameWords, tier_weight, min_grant);
     end
     if (last == 4 && $urandom_range(3) == 0) demand = WordMax;
@@ -806,7 +807,8 @@ module tb;
     end else begin
       more = 1;
       while (more && !aborted) begin
-        expect_quantum = round_quantum(FrameWords, model_weight, min_grant);
+        expect_quantum = (rounds == 0) ? round_quantum(FrameWords, model_weight, min_grant) :
+            first_quantum;
         wait_for(seen_round_start, rounds + 1, StartTimeout, "round start");
         if (aborted) break;
         if (seen_round != rounds || seen_quantum_value != expect_quantum) begin
