@@ -191,33 +191,45 @@ module olv_pk_quiet
     end
   end
 
-  // Prefix of map frame + 1, from the table as it stands before the strobe ages it
-  logic [FrameW-1:0] map_frame;
-  logic [ WordW-1:0] prefix_d;
+  // Prefix of map frame + 1, from the table as it stands before the strobe ages it. The parts
+  // are taken at the strobe and their maximum one cycle later, so the prefix is in place from
+  // the second cycle after the strobe, well before the fixed sweep reads it.
+  logic [FrameW-1:0]            map_frame;
+  logic [ Depth-1:0][WordW-1:0] covered_d;
+  logic [ Depth-1:0][WordW-1:0] covered_q;
+  logic                         covered_new;
+  logic [ WordW-1:0]            prefix_d;
 
   assign map_frame = frame + FrameW'(1);
+
+  for (genvar index = 0; index < Depth; index++) begin : g_cover
+    assign covered_d[index] = !table_q[index].valid ? '0 :
+        (table_q[index].target == map_frame) ? table_q[index].part :
+        (table_q[index].target == frame) ? table_q[index].part_next : '0;
+  end
 
   always_comb begin
     prefix_d = '0;
     for (int unsigned index = 0; index < Depth; index++) begin
-      logic [WordW-1:0] covered;
-      covered = '0;
-      if (table_q[index].valid && table_q[index].target == map_frame) begin
-        covered = table_q[index].part;
-      end else if (table_q[index].valid && table_q[index].target == frame) begin
-        covered = table_q[index].part_next;
-      end
-      if (covered > prefix_d) begin
-        prefix_d = covered;
+      if (covered_q[index] > prefix_d) begin
+        prefix_d = covered_q[index];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefix <= '0;
-    end else if (strobe) begin
-      prefix <= prefix_d;
+      covered_q   <= '0;
+      covered_new <= 1'b0;
+      prefix      <= '0;
+    end else begin
+      covered_new <= strobe;
+      if (strobe) begin
+        covered_q <= covered_d;
+      end
+      if (covered_new) begin
+        prefix <= prefix_d;
+      end
     end
   end
 
@@ -260,7 +272,7 @@ module olv_pk_quiet
   assert property (@(posedge clk) disable iff (!rst_n) reject_sum <= 3'd3);
 
   olv_pk_quiet_prefix_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !strobe |=> $stable(prefix));
+  assert property (@(posedge clk) disable iff (!rst_n) !covered_new |=> $stable(prefix));
 
   olv_pk_quiet_prefix_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(prefix) <= Config.frame_words);

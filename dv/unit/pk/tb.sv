@@ -914,9 +914,6 @@ module tb;
             tight_maps++;
           end
         end else if (next_cycle == CycleW'(2)) begin
-          if (32'(prefix) != map_prefix) begin
-            fail($sformatf("prefix %0d, expected %0d", prefix, map_prefix));
-          end
           phase <= PhFixed;
           phase_start <= 1'b1;
           build_lists(FrameWords - map_prefix);
@@ -927,6 +924,10 @@ module tb;
             near_strobe++;
           end
         end else if (next_cycle == CycleW'(3)) begin
+          // The prefix is in place from the second cycle after the strobe
+          if (32'(prefix) != map_prefix) begin
+            fail($sformatf("prefix %0d, expected %0d", prefix, map_prefix));
+          end
           phase <= PhSurplus;
           phase_start <= 1'b1;
         end else if (next_cycle == CycleW'(pack_at)) begin
