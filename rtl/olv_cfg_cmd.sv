@@ -187,6 +187,12 @@ module olv_cfg_cmd
     tc_conf_t conf;
   } tc_copy_t;
 
+  // ONU shadow copy and the list it shares a RAM word with
+  typedef struct packed {
+    onu_conf_t shadow;
+    onu_list_t list;
+  } onu_copy_t;
+
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (32'(ptr) == Depth - 1) ? '0 : ptr + PtrW'(1);
   endfunction
@@ -721,8 +727,10 @@ module olv_cfg_cmd
     end
   end
 
-  // ONU sweep
-  onu_conf_t [ SweepDepth-1:0] onu_fifo;
+  // ONU sweep; the list half of the entry is written back with the live copy, since the two
+  // share one RAM
+  onu_copy_t [ SweepDepth-1:0] onu_fifo;
+  onu_copy_t                   onu_copy;
   logic      [  SweepPtrW-1:0] onu_fifo_head;
   logic      [  SweepPtrW-1:0] onu_fifo_tail;
   logic      [SweepCountW-1:0] onu_fifo_count;
@@ -734,6 +742,8 @@ module olv_cfg_cmd
   logic                        onu_init_write;
   logic                        onu_copy_write;
   logic                        onu_copy_read;
+
+  assign onu_copy = onu_fifo[onu_fifo_head];
 
   assign onu_reads_left = (32'(onu_next_read) < Config.num_onu);
   assign onu_writes_left = (32'(onu_next_write) < Config.num_onu);
@@ -752,7 +762,9 @@ module olv_cfg_cmd
       csw_onu_req.lane_we = '1;
     end else if (onu_copy_write) begin
       csw_onu_req.lane_we[OnuLaneLive] = 1'b1;
-      csw_onu_req.wdata.live = onu_fifo[onu_fifo_head];
+      csw_onu_req.lane_we[OnuLaneList] = 1'b1;
+      csw_onu_req.wdata.live = onu_copy.shadow;
+      csw_onu_req.wdata.list = onu_copy.list;
     end
   end
 
@@ -775,7 +787,7 @@ module olv_cfg_cmd
       end
 
       if (csw_onu_rvalid) begin
-        onu_fifo[onu_fifo_tail] <= onu_rdata.shadow;
+        onu_fifo[onu_fifo_tail] <= '{shadow: onu_rdata.shadow, list: onu_rdata.list};
         onu_fifo_tail <= onu_fifo_tail + SweepPtrW'(1);
       end
       if (onu_copy_write && csw_onu_gnt) onu_fifo_head <= onu_fifo_head + SweepPtrW'(1);

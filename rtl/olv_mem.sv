@@ -4,7 +4,8 @@
 // and one access per cycle. A write enables only the lanes set in lane_we, so a requester never
 // rewrites a lane it does not own; a request with no lane set reads the whole entry. The sr build
 // has no hint lanes and reads them as zero. There is no slot interlock: every lane has a single
-// writer per phase, which the assertions at the end check.
+// writer per phase, which the assertions at the end check. The ONU live and list lanes share one
+// RAM, so a write of either carries both.
 
 module olv_mem
   import olv_pkg::*;
@@ -184,31 +185,30 @@ module olv_mem
       .rdata(onu_rdata.shadow)
   );
 
-  olv_ram_sp #(
-      .Depth(Config.num_onu),
-      .Width($bits(onu_conf_t))
-  ) u_onu_live (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (onu_lane_req[OnuLaneLive]),
-      .we   (onu_sel.lane_we[OnuLaneLive]),
-      .addr (onu_addr),
-      .wdata(onu_sel.wdata.live),
-      .rdata(onu_rdata.live)
-  );
+  // The live lane rides in the list lane's macro rather than in flip-flops of its own. Its only
+  // writers (the configuration sweep and the sweep engine) never run in the same phase, and each
+  // writes back the other half as it read it.
+  localparam int unsigned OnuListW = $bits(onu_conf_t) + $bits(onu_list_t);
+
+  logic                onu_list_we;
+  logic [OnuListW-1:0] onu_list_rdata;
+
+  assign onu_list_we = onu_sel.lane_we[OnuLaneLive] || onu_sel.lane_we[OnuLaneList];
 
   olv_ram_sp #(
       .Depth(Config.num_onu),
-      .Width($bits(onu_list_t))
+      .Width(OnuListW)
   ) u_onu_list (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (onu_lane_req[OnuLaneList]),
-      .we   (onu_sel.lane_we[OnuLaneList]),
+      .req  (onu_lane_req[OnuLaneLive] || onu_lane_req[OnuLaneList]),
+      .we   (onu_list_we),
       .addr (onu_addr),
-      .wdata(onu_sel.wdata.list),
-      .rdata(onu_rdata.list)
+      .wdata({onu_sel.wdata.live, onu_sel.wdata.list}),
+      .rdata(onu_list_rdata)
   );
+
+  assign {onu_rdata.live, onu_rdata.list} = onu_list_rdata;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -288,6 +288,11 @@ module olv_mem
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {onu_valid[OnuReqCfgSweep], onu_valid[OnuReqSweep], onu_valid[OnuReqPack]}
   ));
+
+  olv_mem_onu_run_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      onu_access && !onu_access_read |->
+      onu_sel.lane_we[OnuLaneLive] == onu_sel.lane_we[OnuLaneList]);
 
   for (genvar index = 0; index < TcReqs; index++) begin : g_tc_check
     olv_mem_tc_slot_range_a :

@@ -135,6 +135,7 @@ module olv_sweep
 
   typedef struct packed {
     logic [OnuW-1:0] onu;
+    onu_conf_t       live;
     onu_list_t       list;
   } onu_write_t;
 
@@ -219,6 +220,7 @@ module olv_sweep
   tc_state_t                       wr_state;
   logic                            link_valid;
   logic          [       OnuW-1:0] link_onu;
+  onu_conf_t                       link_live;
   onu_list_t                       link_list;
   tc_write_t                       write_head;
   logic                            write_empty;
@@ -370,8 +372,10 @@ module olv_sweep
   always_comb begin
     onu_req = '0;
     if (onu_write_want) begin
+      onu_req.lane_we[OnuLaneLive] = 1'b1;
       onu_req.lane_we[OnuLaneList] = 1'b1;
       onu_req.onu                  = link_head.onu;
+      onu_req.wdata.live           = link_head.live;
       onu_req.wdata.list           = link_head.list;
     end else begin
       onu_req.onu = fetch_head.conf.onu & OnuMask;
@@ -546,6 +550,7 @@ module olv_sweep
       .wr_state      (wr_state),
       .link_valid    (link_valid),
       .link_onu      (link_onu),
+      .link_live     (link_live),
       .link_list     (link_list),
       .ploam_onu     (ploam_onu),
       .ploam_pending (ploam_pending),
@@ -591,7 +596,7 @@ module olv_sweep
       .rst_n    (rst_n),
       .clear    (abandon),
       .push     (link_valid && wr_ready),
-      .push_data('{onu: link_onu, list: link_list}),
+      .push_data('{onu: link_onu, live: link_live, list: link_list}),
       .pop      (onu_write_fire),
       .head     (link_head),
       .empty    (link_empty),

@@ -37,9 +37,7 @@ module olv_sweep_charge
     input  tc_conf_t                in_conf,
     input  tc_state_t               in_state,
     input  hint_rec_t               in_hint,
-    // verilator lint_off UNUSEDSIGNAL
     input  onu_conf_t               in_onu_live,
-    // verilator lint_on UNUSEDSIGNAL
     input  onu_list_t               in_list,
     input  logic      [TcLanes-1:0] in_lanes,
     input  events_t                 in_events,
@@ -53,6 +51,7 @@ module olv_sweep_charge
     output tc_state_t               wr_state,
     output logic                    link_valid,
     output logic      [   OnuW-1:0] link_onu,
+    output onu_conf_t               link_live,
     output onu_list_t               link_list,
 
     // PLOAMu requests
@@ -85,6 +84,7 @@ module olv_sweep_charge
     logic [OnuW-1:0]    onu;
     tc_conf_t           conf;
     tc_state_t          state;
+    onu_conf_t          onu_live;
     onu_list_t          list;
     logic               eligible;
     logic               first;
@@ -117,6 +117,7 @@ module olv_sweep_charge
     logic [WordW-1:0]   data;
     logic               link;
     logic [SlotW-1:0]   next;
+    onu_conf_t          onu_live;
     onu_list_t          list;
     logic [TcLanes-1:0] lanes;
     logic               again;
@@ -247,6 +248,7 @@ module olv_sweep_charge
     offer_d.slot     = in_slot;
     offer_d.onu      = in_onu;
     offer_d.conf     = in_conf;
+    offer_d.onu_live = in_onu_live;
     offer_d.list     = in_list;
     offer_d.eligible = in_eligible;
     offer_d.lanes    = in_lanes;
@@ -403,6 +405,7 @@ module olv_sweep_charge
     post_d.alloc    = alloc;
     post_d.data     = data;
     post_d.link     = link;
+    post_d.onu_live = charge_q.slot_info.onu_live;
     post_d.list     = list_new;
     post_d.lanes    = charge_q.slot_info.lanes | (TcLanes'(1) << LaneState);
     post_d.again    = surplus_grant.again;
@@ -458,6 +461,7 @@ module olv_sweep_charge
   assign wr_state = state_new;
   assign link_valid = post_valid && post_q.link;
   assign link_onu = post_q.onu;
+  assign link_live = post_q.onu_live;
   assign link_list = post_q.list;
 
   assign ploam_charge = fire && link && charge_q.ploam;
