@@ -21,13 +21,13 @@ Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regre
      - Burst-open state is a flip-flop vector cleared by every fixed sweep. The fixed sweep
        rewrites every per-map field and clears the status record it used. List walks are bounded
        by an assertion.
-     - ``polls`` (poll interval 4, many frames), packer assertions
+     - ``poll_stagger`` (poll interval 4, 20 frames), packer list-walk assertion
    * - A PLOAMu request written mid-pass is emitted by the packer although the sweep never
        charged its 12 words, and clearing it on emission loses it when the map is aborted.
      - high
      - Requests are armed at the strobe, charged when the burst opens, emitted only where
        charged, and removed only after a map that carried them was sent.
-     - ``ploam_midframe``, ``cfg_basic`` (table rules)
+     - ``ploam_midframe``, ``cfg_basic`` (PLOAMu table rules)
    * - A report from a burst at the end of the frame arrives after the next strobe and is
        reconciled against one map only, so backlog already granted is granted again.
      - high
@@ -38,7 +38,7 @@ Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regre
      - high
      - One record per allocation, written blind in one cycle into the lane of its arrival
        parity, with the checks moved to the fixed sweep. Poll ages start staggered by slot.
-     - ``poll_burst`` (all T-CONTs polled at once), intake assertion that no record is lost
+     - ``poll_burst`` (small and full size), intake assertion that no record is lost
    * - A minimum grant above the quantum starves weight-1 T-CONTs and zeroes their deficit.
      - high
      - The quantum is at least the minimum grant, and the deficit is cleared only when demand or
@@ -69,7 +69,7 @@ Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regre
    * - A driver read of an SRAM value holds APB for thousands of cycles behind the sweeps.
      - low
      - SRAM reads are queued commands with a done bit and data registers.
-     - ``cfg_basic`` (queued reads), ``reg_errors``
+     - ``cfg_basic`` (queued reads during sweeps), ``reg_errors``
    * - Commit, a write, and a second commit in one frame made the write live one frame late.
      - low
      - The drain phase runs the queue up to the last COMMIT pushed before the strobe.
@@ -88,7 +88,7 @@ Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regre
    * - The last surplus round ignores weights and gives all remaining room to the first
        T-CONT.
      - high
-     - Every round uses the weighted quantum.
+     - Every round uses the weighted quantum of round 1 (see the three rows below).
      - ``sp_fair`` unit test, ``round_caps``
    * - Probes for idle monitor-sourced T-CONTs are granted in the fixed sweep, ahead of
        assured grants.
@@ -100,3 +100,36 @@ Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regre
      - medium
      - A report-sourced T-CONT with demand is polled once its report is two frames old.
      - ``aging_poll``
+
+The surplus rounds changed three more times while the RTL was built, each time because the
+surplus unit test or a directed test showed a case where the rules as written missed the fairness
+target of one quantum. These changes went through the same kind of check: each failing case was
+worked on the reference of the unit test and on the top-level model before the rule was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Under steady overload the room runs out at the same slot every frame, the resume pointer
+       moves past it, and that slot's carried deficit is never served; slots visited after the
+       room is nearly gone gather up to four quanta of allowance for nothing.
+     - high
+     - The rounds end at the first slot that the room cuts, and the resume pointer stays on it.
+     - ``sp_fair`` unit test (2.5 to 10.8 quanta off before the fix)
+   * - The cut slot is resumed with a second quantum on top of the deficit it still carries, and
+       the quantum changes with the room left from frame to frame.
+     - high
+     - The cut slot's turn stays open, so the next pass serves its deficit alone first, and the
+       quantum is sized from the whole frame. A cut always leaves at least one minimum grant owed,
+       so the open turn never grants less than the minimum grant.
+     - ``sp_fair`` unit test (worst 0.98 quanta after the fix)
+   * - Five T-CONTs with different maxima and two uncapped ones: round 2 starts at the slot that
+       was cut last and hands it a larger round-2 quantum every frame, so the weight-1 T-CONT
+       falls three quanta behind within 24 frames.
+     - high
+     - One quantum per pass, from the weight sum of round 1, used by every round.
+     - ``round_caps``

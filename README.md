@@ -1,0 +1,73 @@
+# Olivet-DBA
+
+Olivet-DBA is a dynamic bandwidth allocator for one XGS-PON OLT port. It serves up to 1,024
+T-CONTs on 256 ONUs and recomputes the whole upstream bandwidth map in every 125 us frame from the
+allocation-status reports of the previous frame. A guaranteed pass (fixed, then assured bandwidth)
+comes first, then a weighted deficit-round-robin surplus pass, and the grants are packed into one
+burst per ONU as BWmap allocation records. It runs on one 311.04 MHz clock, one cycle per upstream
+word, and is built for ASAP7.
+
+```
+              APB                        quiet requests        schedule hints (co)
+               |                               |                      |
+         +-----v------+   +---------+    +-----v-----+          +-----v-----+
+         |  olv_cfg   |   | olv_seq |    |  olv_pk   |          | olv_hint  |
+         | registers, |   | frames, |    |  quiet    |          +-----+-----+
+         | commands,  |   | phases  |    |  table    |                |
+         | commit     |   +----+----+    +-----+-----+                |
+         +-----+------+        |               |                      |
+               |          +----v----------+    |     allocation       |
+               |          |   olv_sweep   |    |     status           |
+               |          | fixed, assured|    |        |             |
+               |          | (olv_gp_*)    |    |   +----v----+        |
+               |          | surplus rounds|<---+   | olv_rpt |        |
+               |          | (olv_sp)      |        | intake  |        |
+               |          +-------+-------+        +----+----+        |
+               |                  |                     |             |
+         +-----v------------------v---------------------v-------------v---+
+         |  olv_mem: T-CONT SRAM (1,024 x lanes)   ONU SRAM (256 entries)   |
+         +---------------------------------+----------------------------------+
+                                           |
+                                 +---------v---------+      +-----------+
+                                 |  olv_pk packer    +----->+ olv_emit  +----> records, map_done,
+                                 |  ONU and list walk|      | deadline  |      map_abort
+                                 +-------------------+      +-----------+
+```
+
+## Features
+
+- One map per frame, complete long before the frame ends, with a fixed-only fallback map when a
+  map misses its deadline.
+- Demand from DBRu reports, reconciled exactly against every map sent since the report's frame,
+  aged out after four frames, and estimated from received words for T-CONTs that do not report.
+- Fixed and assured rates with 1/256-word credit, and a surplus pass of up to four weighted DRR
+  rounds with maxima, a minimum grant and deficits carried between frames.
+- One burst per ONU: burst overhead, PLOAMu words and DBRu words are charged once, StartTimes are
+  packed back to back, and quiet windows (also across a frame edge) are carved out at the start of
+  a frame.
+- Configuration through shadow tables and a command queue, made live atomically at the next frame
+  boundary by a commit.
+- co build: a schedule-hint port that grants announced words ahead of the report.
+
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is described in
+[doc/architecture.rst](doc/architecture.rst), the design review in
+[doc/design_review.rst](doc/design_review.rst) and open items in
+[doc/known_issues.rst](doc/known_issues.rst). The register header for software is
+[sw/olv_dba_regs.h](sw/olv_dba_regs.h).
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | the regression in `dv/regress.list` |
+| `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
+| `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
+| `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
+
+CI runs `make lint`, `make test` and `make elab` through `.ci/run`. The tools behind these targets
+and their versions are listed in [tools/README.rst](tools/README.rst).
+
+## Measured results
+
+Results are filled in from the runs named in each row.
