@@ -70,6 +70,7 @@ package olv_env_pkg;
   localparam int MaxErrors = 20;
   localparam int NumProfileFields = 4;
   localparam int DbruWord = 1;
+  localparam int ResumeTurnOpenBit = 16;
 
   // Sizes of the block and knobs of one test
   class olv_test_cfg;
@@ -652,9 +653,7 @@ package olv_env_pkg;
       if (!running && (vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1)) begin
         error("qw_ready or hint_ready high before the first strobe after initialization");
       end
-      if (strobe && vif.map_done === 1'b1 && running) begin
-        error("map_done in the cycle of a strobe, which the specification leaves unassigned");
-      end
+      // A map_done in the strobe's own cycle is too late; close_map then expects map_abort
       if (strobe) take_strobe();
 
       // Inputs, in the order the block takes them
@@ -714,9 +713,15 @@ package olv_env_pkg;
     function void take_strobe();
       int outcome;
       int frame;
+      int frame_cycles;
+      bit fallback_building;
       longint since_release;
 
+      // Whether a fallback map had begun depends on the block's timing, so
+      // we take it from the records seen since the deadline abort
       frame = vif.fs_frame;
+      frame_cycles = int'(now - last_strobe_cycle);
+      fallback_building = deadline_aborted && downstream.collected.size() > 0;
       downstream.strobe_taken();
       outcome = close_map();
       upstream_play(frame, outcome);
@@ -736,7 +741,7 @@ package olv_env_pkg;
         commit_armed = 0;
       end
       block_frame = frame;
-      model.strobe(frame, outcome);
+      model.strobe(frame, outcome, frame_cycles, fallback_building);
       expected_normal = model.normal_map;
       expected_fallback = model.fallback_map;
       expected_predictable = model.predictable;
@@ -807,7 +812,11 @@ package olv_env_pkg;
         if (abort_due >= 0 && now <= abort_due + 1) begin
           abort_due = -1;
         end else if (abort_optional >= 0 && now <= abort_optional + 1) begin
+          // A fallback map with no record out yet was lost to the strobe
           abort_optional = -1;
+          model.fallback_lost();
+          expected_predictable = 0;
+          if (open_map != null) open_map.predictable = 0;
         end else if (open_map != null && open_map.done_cycle < 0 && !deadline_aborted) begin
           check(
               offset == live_params.deadline || offset == live_params.deadline + 1, $sformatf(
@@ -1018,7 +1027,8 @@ package olv_env_pkg;
         apb_quiet_cycle = now;
       end else if (item.addr == RegPloamReq) begin
         bit expected;
-        expected = model.ploam_req(block_frame, item.wdata[7:0]);
+        expected =
+            model.ploam_req(block_frame, item.wdata[7:0], running && last_strobe_cycle == now);
         check(item.pslverr == expected, $sformatf(
               "PLOAM_REQ for ONU %0d: PSLVERR %b, expected %b",
               item.wdata[7:0],
@@ -1314,15 +1324,25 @@ package olv_env_pkg;
 
     // ---------------------------------------------------------------- register checks
 
+    // A counter may lie above the model's count by the model's slack, the events that an
+    // abandoned pass may or may not have counted
     task check_counters();
       int unsigned value;
       wait_quiet_point();
       for (int index = 0; index < NumCounters; index++) begin
         int expected;
+        int highest;
         read(RegCounter0 + 4 * index, value);
         expected = model.counter(index) - counter_base[index];
-        check(value == expected, $sformatf(
-              "counter %0d reads %0d, expected %0d", index, value, expected));
+        highest  = expected + model.counter_slack(index);
+        if (highest > WordMax) highest = WordMax;
+        if (highest == expected) begin
+          check(value == expected, $sformatf(
+                "counter %0d reads %0d, expected %0d", index, value, expected));
+        end else begin
+          check(value >= expected && value <= highest, $sformatf(
+                "counter %0d reads %0d, expected %0d to %0d", index, value, expected, highest));
+        end
       end
       release_inputs();
     endtask
@@ -1432,6 +1452,7 @@ package olv_env_pkg;
       read(RegIrqStatus, value);
       foreach (irq_base[index]) begin
         if (model.counter(index) != irq_base[index]) expected[index] = 1;
+        else if (model.counter_slack(index) > 0) expected[index] = value[index];
       end
       check(value[NumCounters-1:0] == expected[NumCounters-1:0], $sformatf(
             "IRQ_STATUS 0x%03x, expected 0x%03x", value[NumCounters-1:0], expected[NumCounters-1:0]
@@ -1519,7 +1540,7 @@ package olv_env_pkg;
     endtask
 
     // After a fallback map or a pass the model cannot predict, the surplus state depends on cycle
-    // timing, so we copy the deficits and the resume pointer into the model
+    // timing, so we copy the deficits, the resume pointer and its open turn into the model
     task resync_deficits();
       int unsigned value;
       int unsigned status;
@@ -1547,6 +1568,7 @@ package olv_env_pkg;
       end
       read(RegResume, value);
       model.set_resume(value[SlotW-1:0]);
+      model.set_turn_open(value[ResumeTurnOpenBit]);
       foreach (population.tconts[alloc_id]) begin
         command(OpReadTcont, alloc_id, args[1], args[2], args[3], pslverr);
         do read(RegStatus, status); while (!status[StatusReadDone]);

@@ -40,6 +40,7 @@ package olv_model_pkg;
   localparam int PollAgeLimit = 255;
   localparam int PloamOverheadWords = 12;
   localparam int HintStores = 4;
+  localparam int NoCounter = -1;
 
   typedef struct {
     bit valid;
@@ -117,6 +118,12 @@ package olv_model_pkg;
     int unsigned arg[4];
   } model_command_t;
 
+  // A counter event, or a hint store, of one slot
+  typedef struct {
+    int index;
+    int slot;
+  } model_event_t;
+
   function automatic int min2(int a, int b);
     return (a < b) ? a : b;
   endfunction
@@ -167,15 +174,24 @@ package olv_model_pkg;
     model_quiet_t quiet_windows[$];
     model_ploam_t ploam_table[$];
     model_command_t command_queue[$];
+    model_ploam_t ploam_before_strobe[$];
 
-    // Registers
+    // Records and hints that an abandoned pass may have left stored
+    model_status_t ghost_record[];
+    int ghost_record_store[];
+    model_hint_t ghost_hint[];
+
+    // Registers. A counter event that the model cannot place for certain
+    // goes in the slack, the most the block may have counted beyond it.
     int counters[NumCounters];
+    int slack[NumCounters];
     int last_result;
     int executed;
     int unsigned read_data[NumRdData];
     bit read_found;
     bit read_done;
     int resume;
+    bit turn_open;
     int latest_quantum;
     int latest_outcome;
     int current_frame;
@@ -184,7 +200,7 @@ package olv_model_pkg;
     bit started;
     bit pass_ran;
     int pass_deadline;
-    int unpredictable_passes;
+    bit abandoned;
 
     // Working state of the pass for map m
     int map_frame;
@@ -196,6 +212,19 @@ package olv_model_pkg;
     bit onu_open_fixed[];
     bit onu_ploam[];
     int first_allocations[$];
+
+    // What the latest pass consumed and counted, and its state after the
+    // fixed sweep, for a pass that turns out to have been cut short
+    model_event_t pass_events[$];
+    model_event_t assured_events[$];
+    model_status_t pass_record[];
+    bit pass_hint_ghost[];
+    model_hint_t pass_hint[];
+    model_slot_t fixed_state[];
+    int fixed_resume;
+    bit fixed_turn_open;
+    model_event_t rolled_back[$];
+    model_event_t restored_hints[$];
 
     // Results of the latest pass
     model_rec_t normal_map[$];
@@ -218,6 +247,13 @@ package olv_model_pkg;
       slot_state = new[num_tcont];
       status_store = new[num_tcont];
       hint_store = new[num_tcont];
+      ghost_record = new[num_tcont];
+      ghost_record_store = new[num_tcont];
+      ghost_hint = new[num_tcont];
+      pass_record = new[num_tcont];
+      pass_hint_ghost = new[num_tcont];
+      pass_hint = new[num_tcont];
+      fixed_state = new[num_tcont];
       shadow_onu = new[num_onu];
       live_onu = new[num_onu];
       onu_open = new[num_onu];
@@ -230,12 +266,22 @@ package olv_model_pkg;
 
     // Reset and state reset
 
-    function void reset_slot(int slot);
+    // A commit keeps the stored records and hints of a renewed slot
+    function void reset_slot_state(int slot);
       slot_state[slot] = '{default: 0};
       slot_state[slot].poll_age = slot % 8;
+    endfunction
+
+    function void reset_slot(int slot);
+      reset_slot_state(slot);
       status_store[slot][0] = '{default: 0};
       status_store[slot][1] = '{default: 0};
       for (int store = 0; store < HintStores; store++) hint_store[slot][store] = '{default: 0};
+      ghost_record[slot] = '{default: 0};
+      ghost_hint[slot] = '{default: 0};
+      pass_record[slot] = '{default: 0};
+      pass_hint_ghost[slot] = 0;
+      pass_hint[slot] = '{default: 0};
     endfunction
 
     function void reset();
@@ -244,6 +290,10 @@ package olv_model_pkg;
         live_tcont[slot]   = '{default: 0};
         reset_slot(slot);
       end
+      pass_events.delete();
+      assured_events.delete();
+      rolled_back.delete();
+      restored_hints.delete();
       for (int onu = 0; onu < num_onu; onu++) begin
         shadow_onu[onu] = '{default: 0};
         live_onu[onu]   = '{default: 0};
@@ -260,21 +310,24 @@ package olv_model_pkg;
       live_param = shadow_param;
       quiet_windows.delete();
       ploam_table.delete();
+      ploam_before_strobe.delete();
       command_queue.delete();
       foreach (counters[index]) counters[index] = 0;
+      foreach (slack[index]) slack[index] = 0;
       last_result = 0;
       executed = 0;
       foreach (read_data[index]) read_data[index] = 0;
       read_found = 0;
       read_done = 0;
       resume = 0;
+      turn_open = 0;
       latest_quantum = 0;
       latest_outcome = OutcomeNone;
       current_frame = 0;
       started = 0;
       pass_ran = 0;
       pass_deadline = DeadlineReset;
-      unpredictable_passes = 0;
+      abandoned = 0;
       pass_shortfall = 0;
       quiet_prefix_words = 0;
       normal_map.delete();
@@ -290,6 +343,21 @@ package olv_model_pkg;
 
     function void count(int index);
       if (counters[index] < CounterLimit) counters[index]++;
+    endfunction
+
+    // Events of the sweeps, which a strobe abandoning the pass may leave undone
+    function void count_fixed(int index, int slot);
+      count(index);
+      pass_events.push_back('{index: index, slot: slot});
+    endfunction
+
+    function void count_assured(int index, int slot);
+      count(index);
+      assured_events.push_back('{index: index, slot: slot});
+    endfunction
+
+    function void add_slack(int index);
+      if (index != NoCounter && slack[index] < CounterLimit) slack[index]++;
     endfunction
 
     function bit eligible(int slot);
@@ -475,7 +543,7 @@ package olv_model_pkg;
         live_tcont[slot] = staged;
         if (previous.valid != staged.valid || previous.alloc_id != staged.alloc_id ||
             previous.onu != staged.onu || previous.source != staged.source)
-          reset_slot(slot);
+          reset_slot_state(slot);
       end
       live_onu = shadow_onu;
       live_overhead = shadow_overhead;
@@ -518,6 +586,8 @@ package olv_model_pkg;
       record.bufocc = saturate_word(bufocc);
       record.words = words;
       status_store[slot_of(alloc_id)][frame&1] = record;
+      if (ghost_record_store[slot_of(alloc_id)] == (frame & 1))
+        ghost_record[slot_of(alloc_id)].valid = 0;
     endfunction
 
     // Quiet windows
@@ -562,11 +632,20 @@ package olv_model_pkg;
 
     // PLOAMu requests
 
-    function bit ploam_req(int frame, int onu);
+    // A write in a strobe's cycle is judged against the table as it was
+    // before that strobe. We then add it to the table the strobe left, so
+    // a request merged with one that the strobe retires is kept.
+    function bit ploam_req(int frame, int onu, bit strobe_cycle = 0);
+      bit pending_before = 0;
+      int entries_before = ploam_table.size();
       if (onu >= num_onu) return 1;
-      if (ploam_pending(onu)) return 0;
-      if (ploam_table.size() >= ploam_depth) return 1;
-      ploam_table.push_back('{onu: onu, charged: 0, charged_fixed: 0});
+      if (strobe_cycle) begin
+        entries_before = ploam_before_strobe.size();
+        foreach (ploam_before_strobe[index])
+        if (ploam_before_strobe[index].onu == onu) pending_before = 1;
+      end else pending_before = ploam_pending(onu);
+      if (!pending_before && entries_before >= ploam_depth) return 1;
+      if (!ploam_pending(onu)) ploam_table.push_back('{onu: onu, charged: 0, charged_fixed: 0});
       return 0;
     endfunction
 
@@ -597,26 +676,39 @@ package olv_model_pkg;
       target = (frame + offset) & FrameMask;
       hint_store[slot_of(alloc_id)][target%HintStores] = '{valid: 1, alloc_id: alloc_id,
                                                            target: target, words: words};
+      if (ghost_hint[slot_of(alloc_id)].target % HintStores == target % HintStores)
+        ghost_hint[slot_of(alloc_id)].valid = 0;
     endfunction
 
     // Frame start
 
-    // Strobe of frame `frame`; `outcome` is how the map of this frame ended
-    function void strobe(int frame, int outcome);
+    // Strobe of frame `frame`; `outcome` is how the map of this frame ended.
+    // The frame that ends had `frame_cycles` cycles (a whole frame when
+    // negative). `fallback_building` tells that a fallback map had begun
+    // when the strobe came, which depends on the block's timing.
+    function void strobe(int frame, int outcome, int frame_cycles = -1, bit fallback_building = 0);
       model_command_t behind[$];
       current_frame = frame & FrameMask;
       if (!pass_ran) outcome = OutcomeNone;
+      if (frame_cycles < 0) frame_cycles = frame_words;
       latest_outcome = outcome;
+      rolled_back.delete();
+      restored_hints.delete();
 
       // Outcome of the map that just ended
       if (pass_ran) begin
         if (outcome == OutcomeFallback) begin
           count(CntDeadlineMiss);
           count(CntFallback);
+        end else if (outcome == OutcomeNone && frame_cycles > pass_deadline) begin
+          count(CntDeadlineMiss);
+          if (fallback_building) begin
+            count(CntMapLost);
+            abandoned = 1;
+          end else end_after_fixed_sweep();
         end else if (outcome == OutcomeNone) begin
-          if (pass_deadline < frame_words) count(CntDeadlineMiss);
           count(CntMapLost);
-          unpredictable_passes = 3;
+          abandon_pass();
         end
       end
       for (int slot = 0; slot < num_tcont; slot++) begin
@@ -626,13 +718,13 @@ package olv_model_pkg;
           default: slot_state[slot].sent = 0;
         endcase
       end
+      ploam_before_strobe = ploam_table;
       retire_ploam(outcome);
       retire_quiet(current_frame);
 
       // Pass for map frame+1
       drain(behind);
-      predictable = (unpredictable_passes == 0);
-      if (unpredictable_passes > 0) unpredictable_passes--;
+      predictable = !abandoned;
       started = 1;
       run_pass(current_frame);
       pass_ran = 1;
@@ -641,6 +733,71 @@ package olv_model_pkg;
       // Commands behind the COMMIT are taken to run after the sweeps, so a
       // read among them sees the state the pass left
       foreach (behind[index]) execute(behind[index]);
+    endfunction
+
+    // The deadline fell in the fixed sweep: the sweep finished and the pass
+    // ended there, so we take back what the assured sweep and the surplus
+    // rounds did
+    function void end_after_fixed_sweep();
+      rolled_back = assured_events;
+      restored_hints.delete();
+      foreach (assured_events[index]) begin
+        if (counters[assured_events[index].index] > 0) counters[assured_events[index].index]--;
+      end
+      assured_events.delete();
+      slot_state = fixed_state;
+      resume = fixed_resume;
+      turn_open = fixed_turn_open;
+      latest_quantum = 0;
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_hint_t stored = pass_hint[slot];
+        int store = stored.target % HintStores;
+        if (stored.valid && pass_hint_ghost[slot]) ghost_hint[slot] = stored;
+        else if (stored.valid && !hint_store[slot][store].valid) begin
+          hint_store[slot][store] = stored;
+          restored_hints.push_back('{index: store, slot: slot});
+        end
+        pass_hint[slot].valid = 0;
+      end
+    endfunction
+
+    // A strobe abandoned the pass somewhere in its sweeps. Each slot may or
+    // may not have been reached, so what the sweeps counted becomes slack,
+    // and each record or hint they consumed may still be stored.
+    function void abandon_pass();
+      abandoned = 1;
+      foreach (pass_events[index]) begin
+        if (counters[pass_events[index].index] > 0) counters[pass_events[index].index]--;
+        add_slack(pass_events[index].index);
+      end
+      foreach (assured_events[index]) begin
+        if (counters[assured_events[index].index] > 0) counters[assured_events[index].index]--;
+        add_slack(assured_events[index].index);
+      end
+      pass_events.delete();
+      assured_events.delete();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        if (pass_record[slot].valid) begin
+          ghost_record[slot] = pass_record[slot];
+          ghost_record_store[slot] = (map_frame - 2) & 1;
+        end
+        if (pass_hint[slot].valid) ghost_hint[slot] = pass_hint[slot];
+      end
+    endfunction
+
+    // A map_abort after the strobe shows that a fallback map was being built
+    // after all. Its pass had run its sweeps, then the strobe abandoned its
+    // map.
+    function void fallback_lost();
+      count(CntMapLost);
+      abandoned = 1;
+      predictable = 0;
+      latest_facts_exact = 0;
+      foreach (rolled_back[index]) count(rolled_back[index].index);
+      foreach (restored_hints[index])
+      hint_store[restored_hints[index].slot][restored_hints[index].index].valid = 0;
+      rolled_back.delete();
+      restored_hints.delete();
     endfunction
 
     // Pass
@@ -652,6 +809,8 @@ package olv_model_pkg;
       weight_sum = 0;
       pass_shortfall = 0;
       first_allocations.delete();
+      pass_events.delete();
+      assured_events.delete();
       for (int onu = 0; onu < num_onu; onu++) begin
         onu_open[onu] = 0;
         onu_open_fixed[onu] = 0;
@@ -666,9 +825,15 @@ package olv_model_pkg;
         slot_state[slot].probe = 0;
         slot_state[slot].allocated = 0;
         slot_state[slot].allocated_fixed = 0;
+        pass_record[slot].valid = 0;
+        pass_hint_ghost[slot] = 0;
+        pass_hint[slot].valid = 0;
       end
 
       fixed_sweep(frame);
+      fixed_state = slot_state;
+      fixed_resume = resume;
+      fixed_turn_open = turn_open;
       assured_sweep();
       for (int slot = 0; slot < num_tcont; slot++)
       slot_state[slot].guaranteed = slot_state[slot].grant;
@@ -719,6 +884,16 @@ package olv_model_pkg;
 
     // Demand update
 
+    // Counter that a stored record counts in when consumed, if any
+    function int record_counter(int slot, model_status_t record, int frame);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int age = (frame - record.frame) & 'hFF;
+      if (!conf.valid || conf.alloc_id != record.alloc_id) return CntDropUnprov;
+      if (age != 1 && age != 2) return CntDropLate;
+      if (record.dbru && conf.source != SourceReport) return CntDropNotReport;
+      return NoCounter;
+    endfunction
+
     function void update_demand(int slot, int frame);
       model_tcont_conf_t conf = live_tcont[slot];
       int store = (frame - 1) & 1;
@@ -729,44 +904,48 @@ package olv_model_pkg;
       slot_state[slot].history[1] = slot_state[slot].history[0];
       slot_state[slot].history[0] = slot_state[slot].sent;
 
+      // A record an abandoned pass may have left: the block may count it here
+      if (ghost_record[slot].valid && ghost_record_store[slot] == store &&
+          !status_store[slot][store].valid) begin
+        add_slack(record_counter(slot, ghost_record[slot], frame));
+        pass_record[slot] = ghost_record[slot];
+        ghost_record[slot].valid = 0;
+      end
+
       // Stored record
       if (status_store[slot][store].valid) begin
         model_status_t record = status_store[slot][store];
+        int counter = record_counter(slot, record, frame);
+        int age = (frame - record.frame) & 'hFF;
         status_store[slot][store].valid = 0;
-        if (!conf.valid || conf.alloc_id != record.alloc_id) count(CntDropUnprov);
-        else begin
-          int age = (frame - record.frame) & 'hFF;
-          if (age != 1 && age != 2) count(CntDropLate);
-          else begin
-            case (conf.source)
-              SourceReport: begin
-                if (record.dbru) begin
-                  int drained = slot_state[slot].history[0];
-                  if (age == 2) drained += slot_state[slot].history[1];
-                  slot_state[slot].demand = floor0(record.bufocc - drained);
-                  slot_state[slot].report_age = 0;
-                  applied = 1;
-                end
+        pass_record[slot] = record;
+        if (counter != NoCounter) count_fixed(counter, slot);
+        if (counter != CntDropUnprov && counter != CntDropLate) begin
+          case (conf.source)
+            SourceReport: begin
+              if (record.dbru) begin
+                int drained = slot_state[slot].history[0];
+                if (age == 2) drained += slot_state[slot].history[1];
+                slot_state[slot].demand = floor0(record.bufocc - drained);
+                slot_state[slot].report_age = 0;
+                applied = 1;
               end
-              SourceMonitor: begin
-                int sent_then = (age == 1) ? slot_state[slot].history[1] :
-                    slot_state[slot].history[2];
-                if (record.dbru) count(CntDropNotReport);
-                if (sent_then > 0) begin
-                  if (record.words >= sent_then)
-                    slot_state[slot].demand = saturate_word(
-                        sent_then + max2(sent_then / 2, live_param.min_grant)
-                    );
-                  else slot_state[slot].demand = record.words;
-                  slot_state[slot].report_age = 0;
-                  applied = 1;
-                end
+            end
+            SourceMonitor: begin
+              int sent_then = (age == 1) ? slot_state[slot].history[1] :
+                  slot_state[slot].history[2];
+              if (sent_then > 0) begin
+                if (record.words >= sent_then)
+                  slot_state[slot].demand = saturate_word(
+                      sent_then + max2(sent_then / 2, live_param.min_grant)
+                  );
+                else slot_state[slot].demand = record.words;
+                slot_state[slot].report_age = 0;
+                applied = 1;
               end
-              default: begin
-                if (record.dbru) count(CntDropNotReport);
-              end
-            endcase
-          end
+            end
+            default: ;
+          endcase
         end
       end
 
@@ -805,7 +984,7 @@ package olv_model_pkg;
               slot_state[slot].grant_fixed = words;
             end else begin
               pass_shortfall = 1;
-              count(CntShortfall);
+              count_fixed(CntShortfall, slot);
             end
           end else if (conf.source == SourceReport &&
                        (slot_state[slot].poll_age >= live_param.poll_interval ||
@@ -825,15 +1004,25 @@ package olv_model_pkg;
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_tcont_conf_t conf = live_tcont[slot];
 
+        // A hint an abandoned pass may have left: the block may drop it here
+        if (co && ghost_hint[slot].valid && ghost_hint[slot].target % HintStores ==
+            map_frame % HintStores && !hint_store[slot][map_frame%HintStores].valid) begin
+          add_slack(CntHintDrop);
+          pass_hint[slot] = ghost_hint[slot];
+          pass_hint_ghost[slot] = 1;
+          ghost_hint[slot].valid = 0;
+        end
+
         // Hint for this map
         if (co && hint_store[slot][map_frame%HintStores].valid) begin
           model_hint_t stored = hint_store[slot][map_frame%HintStores];
           hint_store[slot][map_frame%HintStores].valid = 0;
+          pass_hint[slot] = stored;
           if (stored.target == map_frame && eligible(
                   slot
               ) && conf.hint_enable && conf.alloc_id == stored.alloc_id)
             slot_state[slot].demand = max2(slot_state[slot].demand, stored.words);
-          else count(CntHintDrop);
+          else count_assured(CntHintDrop, slot);
         end
 
         if (eligible(slot)) begin
@@ -853,7 +1042,7 @@ package olv_model_pkg;
             if (words > 0) allocate(slot, words, extras, 0);
             if (words < want) begin
               pass_shortfall = 1;
-              count(CntShortfall);
+              count_assured(CntShortfall, slot);
             end
           end
           granted = slot_state[slot].grant;
@@ -867,30 +1056,42 @@ package olv_model_pkg;
 
     function void surplus_rounds();
       int min_grant = live_param.min_grant;
+      int quantum;
+      bit open_start;
       latest_quantum = 0;
       if (pass_shortfall || room == 0) return;
+
+      // One quantum for every round of the pass, from the W of round 1
+      quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(frame_words, weight_sum), min_grant);
+      latest_quantum = quantum;
+
+      // The turn left open by a cut lasts until round 1 starts
+      open_start = turn_open;
+      turn_open = 0;
+
       for (int round = 1; round <= max_rounds; round++) begin
-        int quantum;
         int start = resume;
         int next_weight_sum = 0;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
-        quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(room, weight_sum), min_grant);
-        if (round == 1) latest_quantum = quantum;
         for (int visit = 0; visit < num_tcont; visit++) begin
           int slot = (start + visit) % num_tcont;
-          if (room == 0) break;
-          surplus_visit(slot, round, quantum, next_weight_sum);
+          bit cut;
+          surplus_visit(slot, round, quantum, open_start && round == 1 && visit == 0,
+                        next_weight_sum, cut);
+          if (cut || room == 0) return;
         end
         weight_sum = next_weight_sum;
       end
     endfunction
 
-    function void surplus_visit(int slot, int round, int quantum, inout int next_weight_sum);
+    function void surplus_visit(int slot, int round, int quantum, bit open_turn,
+                                inout int next_weight_sum, output bit cut);
       model_tcont_conf_t conf = live_tcont[slot];
       int min_grant = live_param.min_grant;
       int granted = slot_state[slot].grant;
       int demand = slot_state[slot].demand;
       int max_words = conf.max_words;
+      cut = 0;
 
       if (!eligible(slot)) begin
         slot_state[slot].deficit = 0;
@@ -898,12 +1099,12 @@ package olv_model_pkg;
       end
 
       // Probe
-      if (round == 1 && conf.source == SourceMonitor && demand == 0 &&
+      if (round == 1 && conf.source == SourceMonitor && demand == 0 && max_words > 0 &&
           !slot_state[slot].allocated && slot_state[slot].poll_age >= live_param.poll_interval)
       begin
         int words = min2(min_grant, max_words);
         int extras = extras_of(slot);
-        if (words > 0 && words + extras <= room) begin
+        if (words + extras <= room) begin
           allocate(slot, words, extras, 0);
           slot_state[slot].probe = words;
         end
@@ -916,15 +1117,30 @@ package olv_model_pkg;
         int allowance = (credit > longint'(DeficitLimit)) ? DeficitLimit : int'(credit);
         int demand_left = demand - granted;
         int max_left = max_words - granted;
-        int want = min2(allowance, min2(demand_left, max_left));
+        int want;
         int extras = extras_of(slot);
-        int words = (room < extras) ? 0 : min2(want, room - extras);
-        if (words < min_grant && words < demand_left && words < max_left) words = 0;
+        int words;
+
+        // The slot cut last time is served what it was owed, and no more
+        if (open_turn && slot_state[slot].deficit > 0) allowance = slot_state[slot].deficit;
+        want = min2(allowance, min2(demand_left, max_left));
+
+        if (want + extras <= room) begin
+          words  = want;
+          resume = (slot + 1) % num_tcont;
+        end else begin
+          // A cut leaves at least one minimum grant owed
+          words = (room < extras) ? 0 : min2(room - extras, want - min_grant);
+          if (words < min_grant) words = 0;
+          resume = slot;
+          turn_open = 1;
+          cut = 1;
+        end
         if (words > 0) begin
           allocate(slot, words, extras, 0);
           slot_state[slot].surplus += words;
-          resume = (slot + 1) % num_tcont;
         end
+
         if (words == demand_left || words == max_left) slot_state[slot].deficit = 0;
         else slot_state[slot].deficit = allowance - words;
         if (demand_left - words > 0 && max_left - words > 0) next_weight_sum += conf.weight;
@@ -1003,6 +1219,14 @@ package olv_model_pkg;
       return counters[idx];
     endfunction
 
+    // How far beyond counter(idx) the block's count may lie. After a pass
+    // abandoned in its sweeps the room of later passes is not known, so
+    // neither is SHORTFALL.
+    function int counter_slack(int idx);
+      if (abandoned && idx == CntShortfall) return CounterLimit;
+      return slack[idx];
+    endfunction
+
     function void clear_counter(int idx);
       counters[idx] = 0;
     endfunction
@@ -1021,6 +1245,14 @@ package olv_model_pkg;
 
     function void set_resume(int slot);
       resume = slot % num_tcont;
+    endfunction
+
+    function void set_turn_open(bit open);
+      turn_open = open;
+    endfunction
+
+    function bit resume_turn_open();
+      return turn_open;
     endfunction
 
     function int live_min_grant();

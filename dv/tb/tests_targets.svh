@@ -262,53 +262,69 @@ task automatic test_guarantee_delay();
 endtask
 
 // 64 overloaded frames: each T-CONT's surplus within one quantum of its
-// weighted share of all surplus words. We take the quantum of a T-CONT as
-// its weight times the mean QUANTUM, the allowance one round adds.
+// weighted share. Every T-CONT is backlogged and uncapped, so each one is in
+// the weight sum W of every round 1. We add up the surplus words of all
+// T-CONTs over the 64 maps, and the share of a T-CONT of weight w is that
+// total times w / W. One quantum of the T-CONT is w times the round-1
+// quantum, which the model gives for each pass and the block must show in
+// QUANTUM.
 task automatic test_fairness64();
   int count = env.cfg.num_tcont;
   int weights = 3;
   int frames = 64;
-  longint served[int];
+  longint surplus[int];
   longint total = 0;
-  longint quantum_sum = 0;
-  real mean_quantum;
+  int quantum = -1;
   real worst = 0.0;
   real worst_words = 0.0;
   int worst_alloc_id = -1;
   int weight_sum = 0;
+  int short_frames = 0;
   env.cfg.watchdog_cycles = (frames + 24) * longint'(env.cfg.frame_words);
   env.start();
   env.param_set(ParamPollInterval, 1);
   target_provision(count, 0, 0, weights, 4);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     env.traffic(alloc_id, TrafficBacklog, 0);
-    served[alloc_id] = 0;
+    surplus[alloc_id] = 0;
     weight_sum += 1 + alloc_id % weights;
   end
   env.run_frames(8);
 
   for (int frame = 0; frame < frames; frame++) begin
     int data[int];
-    int unsigned quantum;
+    int unsigned shown;
+    bit overloaded = 1;
     env.wait_map_done();
-    if (env.open_map.done_cycle < 0 || env.open_map.status != 1)
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable)
       env.error($sformatf("map of frame %0d did not end normally", env.open_map.frame));
+
+    // Round-1 quantum of this pass
+    env.read(RegQuantum, shown);
+    env.check(shown == env.model.quantum(), $sformatf(
+              "QUANTUM %0d, the model's round-1 quantum %0d", shown, env.model.quantum()));
+    if (quantum < 0) quantum = env.model.quantum();
+    env.check(env.model.quantum() == quantum, $sformatf(
+              "round-1 quantum %0d changed from %0d in overload", env.model.quantum(), quantum));
+
+    // Surplus words; overloaded means every T-CONT is left with demand
     target_data_of(env.open_map, data);
-    foreach (data[alloc_id]) begin
-      served[alloc_id] += data[alloc_id];
-      total += data[alloc_id];
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+      int words = data.exists(alloc_id) ? data[alloc_id] : 0;
+      int extra = words - env.model.guaranteed_words(alloc_id);
+      surplus[alloc_id] += extra;
+      total += extra;
+      if (words >= env.model.demand_for_invariant(alloc_id)) overloaded = 0;
     end
-    env.read(RegQuantum, quantum);
-    quantum_sum += quantum;
+    if (!overloaded) short_frames++;
     env.run_frames(1);
   end
 
-  mean_quantum = real'(quantum_sum) / frames;
-  foreach (served[alloc_id]) begin
-    int  weight = 1 + alloc_id % weights;
+  foreach (surplus[alloc_id]) begin
+    int weight = 1 + alloc_id % weights;
     real share = real'(total) * weight / weight_sum;
-    real words = (served[alloc_id] > share) ? served[alloc_id] - share : share - served[alloc_id];
-    real quanta = words / (weight * mean_quantum);
+    real words = (surplus[alloc_id] > share) ? surplus[alloc_id] - share : share - surplus[alloc_id];
+    real quanta = words / (weight * quantum);
     if (quanta > worst) begin
       worst = quanta;
       worst_words = words;
@@ -317,10 +333,15 @@ task automatic test_fairness64();
   end
 
   $display(
-      "FIGURE fairness64: %0.2f quanta from the weighted share at worst (Alloc-ID %0d, weight %0d, %0.1f words, mean QUANTUM %0.1f)",
-      worst, worst_alloc_id, 1 + worst_alloc_id % weights, worst_words, mean_quantum);
-  env.check(mean_quantum > 0, "QUANTUM stayed 0 in overload");
+      "FIGURE fairness64: %0.2f quanta from the weighted share at worst (Alloc-ID %0d, weight %0d, %0.1f words, round-1 quantum %0d)",
+      worst, worst_alloc_id, 1 + worst_alloc_id % weights, worst_words, quantum);
+  env.check(quantum > 0, "no round-1 quantum in overload");
   env.check(total > 0, "no surplus words in 64 overloaded frames");
+  env.check(short_frames == 0, $sformatf(
+            "%0d of the %0d frames left a T-CONT with no demand, so they were not overloaded",
+            short_frames,
+            frames
+            ));
   env.check(worst <= TargetFairnessQuanta, $sformatf(
             "Alloc-ID %0d is %0.2f quanta from its weighted share, target %0.1f",
             worst_alloc_id,

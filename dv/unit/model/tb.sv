@@ -128,11 +128,12 @@ module tb;
 
     // Map 103. Age 1, demand 500 - h0 40 = 460. Fixed 40, assured
     // min(120, 420, 960) = 120, R = 38880 - 71 - 120 = 38689, W = 1,
-    // Q = 38689. Round 1 gives min(38689, 300, 840) = 300: data 460.
+    // Q = ceil(38880 / 1) = 38880. Round 1 gives min(38880, 300, 840)
+    // = 300, which fits: data 460.
     model.strobe(102, OutcomeNormal);
     expect_maps(model, "report map 103", '{record(1029, 30, 461, 1, 0, 1)},
                 '{record(1029, 30, 41, 1, 0, 1)});
-    expect_value("report quantum 103", model.quantum(), 38689);
+    expect_value("report quantum 103", model.quantum(), 38880);
     expect_value("report surplus 103", model.surplus_words(1029), 300);
     expect_value("report demand 103", model.demand_for_invariant(1029), 460);
     expect_value("report resume 103", model.resume_pointer(), 6);
@@ -252,13 +253,13 @@ module tb;
     expect_value("quiet prefix 42", model.quiet_prefix(), 3950);
 
     // Map 43: the window is gone. Demand 200 - 45 = 155, assured 50,
-    // R = 4000 - 104 - 50 - 1 = 3845, Q = 3845, round 1 gives 105.
+    // R = 4000 - 104 - 50 - 1 = 3845, Q = 4000, round 1 gives 105.
     // Alloc-ID 21 was allocated last, so it leads the burst.
     model.strobe(42, OutcomeNormal);
     expect_maps(model, "quiet map 43",
                 '{record(21, 4, 156, 1, 0, 0), record(20, 160, 100, 0, 0, 0)},
                 '{record(20, 4, 100, 0, 0, 0)});
-    expect_value("quiet quantum 43", model.quantum(), 3845);
+    expect_value("quiet quantum 43", model.quantum(), 4000);
     expect_value("quiet prefix 43", model.quiet_prefix(), 0);
   endtask
 
@@ -411,43 +412,49 @@ module tb;
     model.status(299, 2, 299, 1, 5000, 0, 1);
     model.status(299, 3, 299, 1, 5000, 0, 1);
 
-    // Map 301: W = 8, Q = 500. Alloc-ID 1 gets 500 (R 3499), 2 gets 1000
-    // (R 2498), 3 wants 2500 and gets 2497 after its DBRu; R = 0 ends the
-    // round. Deficit of 3 is 3, resume pointer 4.
+    // Map 301: W = 8, Q = 500, no overhead. Alloc-ID 1 gets 500 (R 3499),
+    // 2 gets 1000 (R 2498). Alloc-ID 3 wants 2500 with its DBRu, which does
+    // not fit, so it is cut to min(2498 - 1, 2500 - 16) = 2484 (R 13) and the
+    // rounds end. Deficit 2500 - 2484 = 16, resume pointer 3, turn open.
     model.strobe(300, OutcomeNormal);
     expect_maps(model, "weights map 301",
                 '{
-                    record(3, 0, 2498, 1, 0, 0),
-                    record(2, 2498, 1001, 1, 0, 0),
-                    record(1, 3499, 501, 1, 0, 0)
+                    record(3, 0, 2485, 1, 0, 0),
+                    record(2, 2485, 1001, 1, 0, 0),
+                    record(1, 3486, 501, 1, 0, 0)
                 },
                 no_records);
     expect_value("weights quantum 301", model.quantum(), 500);
-    expect_value("weights resume 301", model.resume_pointer(), 4);
+    expect_value("weights resume 301", model.resume_pointer(), 3);
+    expect_value("weights turn 301", model.resume_turn_open(), 1);
     begin
       int unsigned read_back[10];
       bit found;
       model.read_tcont(3, read_back, found);
-      expect_value("weights deficit 301", read_back[9], 3);
+      expect_value("weights deficit 301", read_back[9], 16);
     end
 
-    // Map 302: demands 4500, 4000, 2503. The round starts at slot 4 and
-    // wraps. Alloc-ID 3 has allowance 3 + 2500 = 2503 and gets 2497 again,
-    // deficit 6.
+    // Map 302: demands 4500, 4000, 2516. Round 1 starts at the open slot 3,
+    // which gets its deficit of 16 alone (R 3983), then 1 gets 500 (R 3482)
+    // and 2 gets 1000 (R 2481). Round 2 with Q = 500 starts at slot 3 again:
+    // it wants 2500 and is cut to min(2481, 2484) = 2481, R = 0. Deficit
+    // 2500 - 2481 = 19. Slot 3 was allocated first, so it goes last.
     model.strobe(301, OutcomeNormal);
     expect_maps(model, "weights map 302",
                 '{
-                    record(3, 0, 2498, 1, 0, 0),
-                    record(2, 2498, 1001, 1, 0, 0),
-                    record(1, 3499, 501, 1, 0, 0)
+                    record(2, 0, 1001, 1, 0, 0),
+                    record(1, 1001, 501, 1, 0, 0),
+                    record(3, 1502, 2498, 1, 0, 0)
                 },
                 no_records);
+    expect_value("weights resume 302", model.resume_pointer(), 3);
+    expect_value("weights turn 302", model.resume_turn_open(), 1);
     begin
       int unsigned read_back[10];
       bit found;
       model.read_tcont(3, read_back, found);
-      expect_value("weights deficit 302", read_back[9], 6);
-      expect_value("weights demand 302", read_back[8] & 'hFFFF, 2503);
+      expect_value("weights deficit 302", read_back[9], 19);
+      expect_value("weights demand 302", read_back[8] & 'hFFFF, 2516);
     end
   endtask
 
@@ -463,14 +470,22 @@ module tb;
     model.status(9, 1, 9, 1, 100, 0, 1);
     model.status(9, 2, 9, 1, 5000, 0, 1);
 
-    // Map 11: W = 2, Q = 2000. Alloc-ID 1 takes its 100 (R 3899), 2 takes
-    // 2000 (R 1898) and stays in W. Round 2: W = 1, Q = 1898, Alloc-ID 2
-    // gets the rest.
+    // Map 11: W = 2, Q = 2000 for the whole pass. Alloc-ID 1 takes its 100
+    // (R 3899), 2 takes 2000 (R 1898) and stays in W. Round 2: Alloc-ID 2
+    // wants min(2000, 3000, 2000) = 2000 and is cut to the 1898 left.
+    // Deficit 2000 - 1898 = 102, and the resume pointer stays on slot 2.
     model.strobe(10, OutcomeNormal);
     expect_maps(model, "second round map 11",
                 '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
     expect_value("second round quantum", model.quantum(), 2000);
-    expect_value("second round resume", model.resume_pointer(), 3);
+    expect_value("second round resume", model.resume_pointer(), 2);
+    expect_value("second round turn", model.resume_turn_open(), 1);
+    begin
+      int unsigned read_back[10];
+      bit found;
+      model.read_tcont(2, read_back, found);
+      expect_value("second round deficit", read_back[9], 102);
+    end
   endtask
 
   // Surplus below the minimum grant is withheld, small configuration
@@ -488,30 +503,33 @@ module tb;
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.status(60, 2, 60, 1, 100, 0, 1);
 
-    // Map 62: R = 11, W = 1, Q = 16. Alloc-ID 2 could have 10 words after
-    // its DBRu, below 16 and below its demand of 100, so none. It stays in
-    // W with R above 0, so all four rounds run and add 16 each: deficit 64.
+    // Map 62: R = 11, W = 1, Q = 4000. Alloc-ID 2 wants 100 with its DBRu
+    // and is cut: min(11 - 1, 100 - 16) = 10 is below 16, so nothing. The
+    // rounds end at slot 2 with the turn open and a deficit of 4000.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 62", read_back[9], 64);
+    expect_value("minimum grant deficit 62", read_back[9], 4000);
+    expect_value("minimum grant resume 62", model.resume_pointer(), 2);
+    expect_value("minimum grant turn 62", model.resume_turn_open(), 1);
 
-    // Map 63: the same, deficit 128
+    // Map 63: the open turn gives the deficit alone, 4000, and the same
+    // cut leaves it at 4000 instead of adding another quantum
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 128);
+    expect_value("minimum grant deficit 63", read_back[9], 4000);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
-    // Still only 10 words of room, so no surplus; deficit 192.
+    // Still only 10 words of room, so no surplus; deficit 4000.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 192);
+    expect_value("minimum grant deficit 64", read_back[9], 4000);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
@@ -564,6 +582,188 @@ module tb;
     model.strobe(505, OutcomeFallback);
     expect_maps(model, "hints map 506", '{record(8, 12, 31, 1, 1, 0)}, no_records);
     expect_value("hints fallbacks", model.counter(CntFallback), 2);
+  endtask
+
+  // A surplus cut, its open turn across a pass with a shortfall, and a
+  // commit that renews the cut slot, small configuration
+  task automatic cut_turn();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    push(model, 0, OpProfileSet, 1, 20);
+    onu_set(model, 0, 0, 0, 1);
+    onu_set(model, 0, 1, 1, 1);
+    tcont_set(model, 0, 4, 0, SourceReport, 0, 0, 0, 4000, 2);
+    tcont_set(model, 0, 9, 1, SourceReport, 0, 0, 0, 4000, 1);
+    tcont_set(model, 0, 20, 0, SourceFixed, 0, rate(100), 0, 100, 0);
+    push(model, 0, OpCommit);
+
+    // Map 1: the fixed 100 words alone. W = 0, so round 1 runs with Q = 16.
+    model.strobe(0, OutcomeNone);
+    expect_maps(model, "cut map 1", '{record(20, 0, 100, 0, 0, 0)}, '{record(20, 0, 100, 0, 0, 0)});
+    expect_value("cut quantum 1", model.quantum(), 16);
+    expect_value("cut turn 1", model.resume_turn_open(), 0);
+    model.status(0, 4, 0, 1, 3000, 0, 1);
+    model.status(0, 9, 0, 1, 3000, 0, 1);
+
+    // Map 2: demands 3000 and 3000, fixed 100 opens ONU 0, R = 3900.
+    // W = 3, Q = ceil(4000 / 3) = 1334. Slot 4 gets 2668 (R 1231). Slot 9
+    // wants 1334 with its DBRu and overhead 20 and is cut to
+    // min(1231 - 21, 1334 - 16) = 1210, R = 0. Deficit 1334 - 1210 = 124.
+    model.strobe(1, OutcomeNormal);
+    expect_maps(model, "cut map 2",
+                '{
+                    record(4, 0, 2669, 1, 0, 0),
+                    record(20, 2669, 100, 0, 0, 0),
+                    record(9, 2789, 1211, 1, 0, 1)
+                },
+                '{record(20, 0, 100, 0, 0, 0)});
+    expect_value("cut quantum 2", model.quantum(), 1334);
+    expect_value("cut resume 2", model.resume_pointer(), 9);
+    expect_value("cut turn 2", model.resume_turn_open(), 1);
+    expect_value("cut surplus 2", model.surplus_words(9), 1210);
+    model.read_tcont(9, read_back, found);
+    expect_value("cut deficit 2", read_back[9], 124);
+
+    // Map 3: a quiet window of 3950 words refuses the fixed grant, so no
+    // surplus round runs and the turn stays open
+    expect_value("cut quiet window", model.quiet(1, 2, 3950, 0), QuietAccepted);
+    model.strobe(2, OutcomeNormal);
+    expect_maps(model, "cut map 3", no_records, no_records);
+    expect_value("cut shortfall 3", model.shortfall(), 1);
+    expect_value("cut quantum 3", model.quantum(), 0);
+    expect_value("cut resume 3", model.resume_pointer(), 9);
+    expect_value("cut turn 3", model.resume_turn_open(), 1);
+
+    // Map 4: new reports of 3000 each with h0 = 0, R = 3900 after the fixed
+    // grant. Round 1 starts at the open slot 9, which gets its deficit of
+    // 124 alone (R 3755). Slot 4 gets 2668 (R 1086). Round 2, Q = 1334:
+    // slot 9 wants 1334 and is cut to 1086, R = 0, deficit 248.
+    model.status(2, 4, 2, 1, 3000, 0, 1);
+    model.status(2, 9, 2, 1, 3000, 0, 1);
+    model.strobe(3, OutcomeNormal);
+    expect_maps(model, "cut map 4",
+                '{
+                    record(4, 0, 2669, 1, 0, 0),
+                    record(20, 2669, 100, 0, 0, 0),
+                    record(9, 2789, 1211, 1, 0, 1)
+                },
+                '{record(20, 0, 100, 0, 0, 0)});
+    expect_value("cut surplus 4", model.surplus_words(9), 1210);
+    expect_value("cut resume 4", model.resume_pointer(), 9);
+    expect_value("cut turn 4", model.resume_turn_open(), 1);
+    model.read_tcont(9, read_back, found);
+    expect_value("cut deficit 4", read_back[9], 248);
+
+    // Slot 9 goes to Alloc-ID 73 on the same ONU. The commit resets its
+    // state, deficit included, and leaves the record of Alloc-ID 9 stored,
+    // to be dropped as unprovisioned.
+    model.status(3, 4, 3, 1, 3000, 0, 1);
+    model.status(3, 9, 3, 1, 3000, 0, 1);
+    push(model, 3, OpTcontDel, 9);
+    push(model, 3, OpCommit);
+    tcont_set(model, 3, 73, 1, SourceReport, 0, 0, 0, 4000, 1);
+    push(model, 3, OpCommit);
+
+    // Map 5: slot 4 reports 3000, less h0 2668 gives 332, and it is the
+    // only one in W, so Q = 4000. Slot 9 has no demand, so the open turn
+    // passes with nothing, and slot 4 takes its 332 whole. The turn is
+    // closed and the pointer moves on to slot 5.
+    model.strobe(4, OutcomeNormal);
+    expect_maps(model, "cut map 5", '{record(4, 0, 333, 1, 0, 0), record(20, 333, 100, 0, 0, 0)},
+                '{record(20, 0, 100, 0, 0, 0)});
+    expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
+    expect_value("cut resume 5", model.resume_pointer(), 5);
+    expect_value("cut turn 5", model.resume_turn_open(), 0);
+    model.read_tcont(73, read_back, found);
+    expect_value("cut renewed slot", read_back[8], 0);
+    expect_value("cut renewed deficit", read_back[9], 0);
+  endtask
+
+  // Maps lost at the deadline and to an early strobe, small configuration
+  task automatic map_loss();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    onu_set(model, 9, 0, 0, 1);
+    tcont_set(model, 9, 2, 0, SourceReport, 0, 0, 'h3280, 1000, 1);
+    push(model, 9, OpParamSet, 2, 1000);
+    push(model, 9, OpCommit);
+
+    // Map 11: no demand, the assured fraction keeps 0.5
+    model.strobe(10, OutcomeNone);
+    expect_maps(model, "loss map 11", no_records, no_records);
+    model.status(10, 2, 10, 1, 500, 0, 1);
+
+    // Map 12: demand 500, assured 0.5 + 50.5 = 51 words, the rest in round 1
+    model.strobe(11, OutcomeNormal);
+    expect_maps(model, "loss map 12", '{record(2, 0, 501, 1, 0, 0)}, no_records);
+    expect_value("loss guaranteed 12", model.guaranteed_words(2), 51);
+    model.status(11, 2, 11, 1, 800, 0, 1);
+
+    // Map 13: demand 800 - 500 = 300, assured 50, fraction 0.5 again
+    model.strobe(12, OutcomeNormal);
+    expect_maps(model, "loss map 13", '{record(2, 0, 301, 1, 0, 0)}, no_records);
+    expect_value("loss guaranteed 13", model.guaranteed_words(2), 50);
+    model.status(12, 2, 12, 1, 900, 0, 1);
+
+    // Map 13 was aborted at the deadline in its fixed sweep: no MAP_LOST,
+    // and the assured sweep never ran, so its fraction is back to 0.
+    // Map 14: h0 = 0, demand 900, assured 0 + 50.5 = 50 words.
+    model.strobe(13, OutcomeNone, 2000, 0);
+    expect_value("loss deadline misses", model.counter(CntDeadlineMiss), 1);
+    expect_value("loss maps lost", model.counter(CntMapLost), 0);
+    expect_value("loss predictable 14", model.predictable, 1);
+    expect_maps(model, "loss map 14", '{record(2, 0, 901, 1, 0, 0)}, no_records);
+    expect_value("loss guaranteed 14", model.guaranteed_words(2), 50);
+
+    // A strobe in cycle 300 abandons map 14. Its fixed sweep may not have
+    // reached the record of frame 12, which would then count as late in
+    // the pass of frame 15. From here the maps are bound by the invariants.
+    model.strobe(14, OutcomeNone, 300, 0);
+    expect_value("loss maps lost 15", model.counter(CntMapLost), 1);
+    expect_value("loss deadline misses 15", model.counter(CntDeadlineMiss), 1);
+    expect_value("loss predictable 15", model.predictable, 0);
+    model.strobe(15, OutcomeNormal);
+    expect_value("loss late 16", model.counter(CntDropLate), 0);
+    expect_value("loss late slack 16", model.counter_slack(CntDropLate), 1);
+    expect_value("loss shortfall slack 16", model.counter_slack(CntShortfall), 65535);
+
+    // A fallback map being built when the strobe came is lost too
+    model.strobe(16, OutcomeNone, 3000, 1);
+    expect_value("loss maps lost 17", model.counter(CntMapLost), 2);
+    expect_value("loss deadline misses 17", model.counter(CntDeadlineMiss), 2);
+  endtask
+
+  // A PLOAM_REQ in a strobe's cycle sees the table before that strobe,
+  // small configuration
+  task automatic ploam_strobe();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+
+    onu_set(model, 29, 0, 0, 1);
+    tcont_set(model, 29, 1, 0, SourceFixed, 0, rate(5), 0, 5, 0);
+    push(model, 29, OpCommit);
+    model.strobe(30, OutcomeNone);
+    expect_maps(model, "ploam map 31", '{record(1, 0, 5, 0, 0, 0)}, '{record(1, 0, 5, 0, 0, 0)});
+    for (int onu = 0; onu < 8; onu++)
+      expect_value($sformatf("ploam ONU %0d", onu), model.ploam_req(30, onu), 0);
+    expect_value("ploam full", model.ploam_req(30, 8), 1);
+
+    // Map 32 carries the PLOAMu of ONU 0, so the next strobe retires it
+    model.strobe(31, OutcomeNormal);
+    expect_maps(model, "ploam map 32", '{record(1, 12, 5, 0, 1, 0)}, '{record(1, 12, 5, 0, 1, 0)});
+    model.strobe(32, OutcomeNormal);
+    expect_maps(model, "ploam map 33", '{record(1, 0, 5, 0, 0, 0)}, '{record(1, 0, 5, 0, 0, 0)});
+
+    // In the strobe's cycle the table was still full, and ONU 0 still had
+    // its request. A cycle later ONU 0's new request fills it again.
+    expect_value("ploam full at the strobe", model.ploam_req(32, 8, 1), 1);
+    expect_value("ploam merged at the strobe", model.ploam_req(32, 0, 1), 0);
+    expect_value("ploam full after the strobe", model.ploam_req(32, 9), 1);
+
+    // Map 34: the request written in the strobe's cycle is charged
+    model.strobe(33, OutcomeNormal);
+    expect_maps(model, "ploam map 34", '{record(1, 12, 5, 0, 1, 0)}, '{record(1, 12, 5, 0, 1, 0)});
   endtask
 
   // Table limits, small configuration
@@ -676,6 +876,9 @@ module tb;
     weighted_surplus();
     second_round();
     minimum_grant();
+    cut_turn();
+    map_loss();
+    ploam_strobe();
     hints();
     tables();
     broken_maps();
