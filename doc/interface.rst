@@ -285,8 +285,8 @@ at the deadline with no fallback map has the outcome none and does not count in 
 strobe arrives during the commit phase, the commit sweep finishes first, so a commit is never
 applied in part, and the next pass starts after it.
 
-A deadline during the fixed sweep lets the fixed sweep finish, so every slot still gets its demand
-update, and then ends the pass. A pass cut short by the deadline after the fixed sweep leaves the
+A deadline before the end of the fixed sweep (in the drain, commit or fixed phase) lets the fixed
+sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass cut short by the deadline after the fixed sweep leaves the
 deficits and the resume pointer where the surplus rounds had taken them, which depends on cycle
 timing. They can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn). A pass
 abandoned by a strobe leaves each slot as far as its sweeps got. Records that its fixed sweep did

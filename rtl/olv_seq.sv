@@ -4,7 +4,9 @@
 // assured sweeps, the surplus rounds and the pack, one done pulse from the owning unit per phase.
 // An abandoned pass (early strobe, or a deadline after the fixed sweep) takes one cycle of
 // abandon in which the old phase is held and its done pulses are ignored, so every unit is idle
-// before the next phase starts. A strobe during the commit phase lets the commit sweep finish.
+// before the next phase starts. A strobe during the commit phase lets the commit sweep finish,
+// and a deadline before the end of the fixed sweep lets the fixed sweep run, so that every slot
+// consumes its record and shifts its history in every frame.
 
 module olv_seq
   import olv_pkg::*;
@@ -108,14 +110,14 @@ module olv_seq
 
         PhDrain: begin
           if (!start_q && drained) begin
-            phase_d = commit_pending ? PhCommit : (lost_now ? PhDone : PhFixed);
+            phase_d = commit_pending ? PhCommit : PhFixed;
             start_d = 1'b1;
           end
         end
 
         PhCommit: begin
           if (commit_done) begin
-            phase_d   = restart_q ? PhDrain : (lost_now ? PhDone : PhFixed);
+            phase_d   = restart_q ? PhDrain : PhFixed;
             start_d   = 1'b1;
             restart_d = 1'b0;
           end

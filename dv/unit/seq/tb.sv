@@ -271,14 +271,12 @@ module tb;
       PhDrain: begin
         if (!was_start && cfg_drained && rpt_drained && hint_drained) begin
           if (commit_pending) enter(PhCommit);
-          else if (lost_now) enter(PhDone);
           else enter(PhFixed);
         end
       end
       PhCommit: begin
         if (commit_done) begin
           if (m_restart) enter(PhDrain);
-          else if (lost_now) enter(PhDone);
           else enter(PhFixed);
           m_restart = 1'b0;
         end
@@ -461,12 +459,11 @@ module tb;
     commit_pending = 1'b0;
     wait_phase(PhDone);
     idle(20);
-    if (where == PhFixed) begin
-      expect_trace(name, '{PhDrain, PhFixed, PhDone});
-    end else if (with_commit) begin
-      expect_trace(name, '{PhDrain, PhCommit, PhDone});
+    // The fixed sweep still runs after a deadline in the drain or commit phase
+    if (with_commit) begin
+      expect_trace(name, '{PhDrain, PhCommit, PhFixed, PhDone});
     end else begin
-      expect_trace(name, '{PhDrain, PhDone});
+      expect_trace(name, '{PhDrain, PhFixed, PhDone});
     end
     check(abandons == 0, {name, ": no abandon"});
     send_strobe(16'h0202);
