@@ -1,7 +1,8 @@
 // Hint and assured grant of one slot in the assured sweep
 //
-// The want half consumes the hint stored for the map being built, raises the demand by it and
-// works out the assured want from the credit, the demand and the maximum, all without the room.
+// The want half consumes the hint stored for the map being built (its frame, Alloc-ID and the
+// slot's hint enable are checked as the entry is read), raises the demand by it and works out the
+// assured want from the credit, the demand and the maximum, all without the room.
 // The fit half cuts the registered want to the room left after the allocation's extras.
 // A hint that is valid but not used counts as dropped, and so does a stale one left in the lane
 // by a pass that was cut short; both are cleared.
@@ -17,8 +18,9 @@ module olv_gp_assured
     // verilator lint_on UNUSEDSIGNAL
     input  logic                  eligible,
     input  tc_state_t             state,
-    input  hint_rec_t             hint,
-    input  logic      [ TagW-1:0] map_tag,
+    input  logic                  hint_valid,
+    input  logic                  hint_match,
+    input  logic      [WordW-1:0] hint_words,
     output tc_state_t             state_o,
     output logic      [WordW-1:0] words,
     output logic                  hint_clear,
@@ -39,7 +41,7 @@ module olv_gp_assured
   logic [CreditW-1:0] credit;
   logic [ WholeW-1:0] whole;
   logic [  WordW-1:0] credit_words;
-  logic               hint_valid;
+  logic               hint_stored;
   logic               hint_use;
   logic [  WordW-1:0] demand_left;
   logic [  WordW-1:0] hint_left;
@@ -48,11 +50,10 @@ module olv_gp_assured
   logic [  WordW-1:0] want_limit;
 
   // Hint
-  assign hint_valid = HasHints && hint.valid;
-  assign hint_use = hint_valid && (hint.frame == map_tag) && eligible && conf.hint_en &&
-      (hint.alloc_id == conf.alloc_id);
-  assign hint_clear = hint_valid;
-  assign hint_drop = hint_valid && !hint_use;
+  assign hint_stored = HasHints && hint_valid;
+  assign hint_use = hint_stored && hint_match && eligible;
+  assign hint_clear = hint_stored;
+  assign hint_drop = hint_stored && !hint_use;
 
   // Credit
   assign credit = CreditW'(conf.assured_rate) + CreditW'(state.assured_frac);
@@ -61,7 +62,7 @@ module olv_gp_assured
 
   // Demand and maximum left, the hint taken in parallel with the stored demand
   assign demand_left = (state.demand > state.grant) ? state.demand - state.grant : '0;
-  assign hint_left = (hint.words > state.grant) ? hint.words - state.grant : '0;
+  assign hint_left = (hint_words > state.grant) ? hint_words - state.grant : '0;
   assign max_left = (conf.max_words > state.grant) ? conf.max_words - state.grant : '0;
   assign want_demand = (hint_use && (hint_left > demand_left)) ? hint_left : demand_left;
   assign want_limit = (credit_words < max_left) ? credit_words : max_left;
@@ -69,8 +70,8 @@ module olv_gp_assured
 
   always_comb begin
     state_o = state;
-    if (hint_use && (hint.words > state.demand)) begin
-      state_o.demand = hint.words;
+    if (hint_use && (hint_words > state.demand)) begin
+      state_o.demand = hint_words;
     end
     if (eligible) begin
       state_o.assured_frac = credit[FracW-1:0];

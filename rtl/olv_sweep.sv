@@ -1,10 +1,11 @@
 // Sweep engine: the fixed sweep, the assured sweep and the sweeps of the surplus rounds
 //
-// A sweep reads every slot's T-CONT entry in slot order, then the entry of the slot's ONU, runs
-// the demand update in the fixed sweep and passes the slot to olv_sweep_charge, which makes the
-// grant, charges the room and links the burst lists. Write-backs take priority over reads on
-// each SRAM port and reads run ahead of them with several slots in flight, so a sweep costs two
-// SRAM cycles per slot. Any request that loses arbitration is simply asked again.
+// A sweep reads every slot's T-CONT entry in slot order, runs the demand update and the hint check
+// as the entry lands, then reads the entry of the slot's ONU and passes the slot to
+// olv_sweep_charge, which makes the grant, charges the room and links the burst lists. Write-backs
+// take priority over reads on each SRAM port and reads run ahead of them with several slots in
+// flight, so a sweep costs two SRAM cycles per slot. Any request that loses arbitration is simply
+// asked again.
 
 module olv_sweep
   import olv_pkg::*;
@@ -76,32 +77,37 @@ module olv_sweep
   localparam logic [WordW-1:0] FrameWords = WordW'(Config.frame_words);
 
   // Queue depths, the least that keep one slot every two cycles without contention
-  localparam int unsigned FetchDepth = 3;
   localparam int unsigned JoinDepth = 3;
   localparam int unsigned WriteDepth = 2;
   localparam int unsigned LinkDepth = 2;
-  localparam int unsigned FetchCountW = $clog2(FetchDepth + 1);
   localparam int unsigned JoinCountW = $clog2(JoinDepth + 1);
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned LinkCountW = $clog2(LinkDepth + 1);
 
   // Older slots that can sit between a slot's ONU read and its charge step (the join queue less
-  // one, two stages here and two in olv_sweep_charge), plus list writes still on their way (the
+  // one, the join stage and two in olv_sweep_charge), plus list writes still on their way (the
   // write-back stage and the link queue)
-  localparam int unsigned LinkHistory = JoinDepth + 4 + LinkDepth;
+  localparam int unsigned LinkHistory = JoinDepth + 3 + LinkDepth;
 
   typedef enum logic {
     SweepIdle,
     SweepRun
   } sweep_state_e;
 
+  // A slot as it lands, after the demand update and the hint check; the record and the hint are
+  // spent here, so only their outcome travels on
   typedef struct packed {
     logic [SlotW-1:0] slot;
     tc_conf_t         conf;
     tc_state_t        state;
-    stat_rec_t        rec;
-    hint_rec_t        hint;
-  } fetch_t;
+    logic             rec_clear;
+    logic             drop_unprov;
+    logic             drop_not_report;
+    logic             drop_late;
+    logic             hint_valid;
+    logic             hint_match;
+    logic [WordW-1:0] hint_words;
+  } landed_t;
 
   typedef struct packed {
     onu_conf_t live;
@@ -109,23 +115,11 @@ module olv_sweep
   } onu_fetch_t;
 
   typedef struct packed {
-    fetch_t     tc;
+    landed_t    tc;
     onu_fetch_t onu;
+    logic       eligible;
+    logic       turn;
   } join_t;
-
-  typedef struct packed {
-    logic [SlotW-1:0]   slot;
-    logic [OnuW-1:0]    onu;
-    logic               eligible;
-    tc_conf_t           conf;
-    tc_state_t          state;
-    hint_rec_t          hint;
-    onu_conf_t          onu_live;
-    onu_list_t          list;
-    logic [TcLanes-1:0] lanes;
-    events_t            events;
-    logic               turn;
-  } demand_stage_t;
 
   typedef struct packed {
     logic [SlotW-1:0]   slot;
@@ -140,96 +134,100 @@ module olv_sweep
   } onu_write_t;
 
   // Control
-  sweep_state_e                    sweep_state;
-  sweep_mode_e                     mode;
-  logic                            fixed_start;
-  logic                            assured_start;
-  logic                            start;
-  logic                            first_round;
-  logic                            turn_pending;
-  logic          [      SlotW-1:0] turn_slot;
-  logic          [      WordW-1:0] round_quantum;
-  logic          [     CountW-1:0] issue_left;
-  logic          [      SlotW-1:0] read_slot;
-  logic          [      SlotW-1:0] return_slot;
-  logic          [      SlotW-1:0] start_slot;
-  logic                            stop;
-  logic                            round_over;
-  logic                            drained;
-  logic          [      WordW-1:0] room_init;
-  logic          [       TagW-1:0] map_tag;
-  logic                            stat_index;
-  logic          [            1:0] hint_index;
+  sweep_state_e                   sweep_state;
+  sweep_mode_e                    mode;
+  logic                           fixed_start;
+  logic                           assured_start;
+  logic                           start;
+  logic                           first_round;
+  logic                           turn_pending;
+  logic         [      SlotW-1:0] turn_slot;
+  logic         [      WordW-1:0] round_quantum;
+  logic         [     CountW-1:0] issue_left;
+  logic         [      SlotW-1:0] read_slot;
+  logic         [      SlotW-1:0] return_slot;
+  logic         [      SlotW-1:0] start_slot;
+  logic                           stop;
+  logic                           round_over;
+  logic                           drained;
+  logic         [      WordW-1:0] room_init;
+  logic         [       TagW-1:0] map_tag;
+  logic                           stat_index;
+  logic         [            1:0] hint_index;
 
   // T-CONT port
-  logic                            read_want;
-  logic                            write_want;
-  logic                            read_fire;
-  logic                            write_fire;
-  logic          [FetchCountW-1:0] tc_outstanding;
-  logic          [FetchCountW-1:0] tc_outstanding_next;
-  logic          [FetchCountW-1:0] tc_discard;
-  logic                            tc_land;
-  fetch_t                          fetch_in;
-  fetch_t                          fetch_head;
-  logic                            fetch_empty;
-  logic                            fetch_full;
-  logic          [FetchCountW-1:0] fetch_count;
+  logic                           read_want;
+  logic                           write_want;
+  logic                           read_fire;
+  logic                           write_fire;
+  logic         [ JoinCountW-1:0] tc_outstanding;
+  logic         [ JoinCountW-1:0] tc_outstanding_next;
+  logic         [ JoinCountW-1:0] tc_discard;
+  logic                           tc_land;
+  landed_t                        land_in;
+  tc_state_t                      demand_state;
+  logic                           rec_clear;
+  logic                           drop_unprov;
+  logic                           drop_not_report;
+  logic                           drop_late;
+  hint_rec_t                      hint_in;
+  logic         [       OnuW-1:0] fetch_head;
+  logic                           fetch_empty;
+  logic                           fetch_bypass;
+  logic         [       OnuW-1:0] land_onu;
+  logic                           fetch_full;
+  logic         [ JoinCountW-1:0] fetch_count;
 
   // ONU port
-  logic                            onu_read_want;
-  logic                            onu_write_want;
-  logic                            onu_read_fire;
-  logic                            onu_write_fire;
-  logic          [ JoinCountW-1:0] onu_outstanding;
-  logic          [ JoinCountW-1:0] onu_outstanding_next;
-  logic          [ JoinCountW-1:0] onu_discard;
-  logic                            onu_land;
-  fetch_t                          join_head;
-  logic                            join_empty;
-  logic                            join_full;
-  logic          [ JoinCountW-1:0] join_count;
-  onu_fetch_t                      onu_in;
-  onu_fetch_t                      onu_head;
-  logic                            onu_empty;
-  logic                            onu_full;
-  logic          [ JoinCountW-1:0] onu_count;
-  logic                            join_pop;
+  logic                           onu_read_want;
+  logic                           onu_write_want;
+  logic                           onu_read_fire;
+  logic                           onu_write_fire;
+  logic         [ JoinCountW-1:0] onu_outstanding;
+  logic         [ JoinCountW-1:0] onu_outstanding_next;
+  logic         [ JoinCountW-1:0] onu_discard;
+  logic                           onu_land;
+  landed_t                        join_head;
+  logic                           join_empty;
+  logic                           join_full;
+  logic         [ JoinCountW-1:0] join_count;
+  onu_fetch_t                     onu_in;
+  onu_fetch_t                     onu_head;
+  onu_fetch_t                     onu_join;
+  logic                           onu_ready;
+  logic                           onu_empty;
+  logic                           onu_full;
+  logic         [ JoinCountW-1:0] onu_count;
+  logic                           join_pop;
 
-  // Demand stages
-  join_t                           join_q;
-  logic                            join_valid;
-  logic                            join_ready;
-  demand_stage_t                   demand_d;
-  demand_stage_t                   demand_q;
-  logic                            demand_valid;
-  logic                            demand_ready;
-  tc_state_t                       demand_state;
-  logic                            rec_clear;
-  logic                            drop_unprov;
-  logic                            drop_not_report;
-  logic                            drop_late;
-  logic                            charge_ready;
-  logic                            charge_busy;
+  // Join stage
+  join_t                          join_d;
+  join_t                          join_q;
+  logic                           join_valid;
+  logic                           join_ready;
+  logic         [    TcLanes-1:0] join_lanes;
+  events_t                        join_events;
+  logic                           charge_ready;
+  logic                           charge_busy;
 
   // Write-back
-  logic                            wr_valid;
-  logic                            wr_ready;
-  logic          [      SlotW-1:0] wr_slot;
-  logic          [    TcLanes-1:0] wr_lanes;
-  tc_state_t                       wr_state;
-  logic                            link_valid;
-  logic          [       OnuW-1:0] link_onu;
-  onu_conf_t                       link_live;
-  onu_list_t                       link_list;
-  tc_write_t                       write_head;
-  logic                            write_empty;
-  logic                            write_full;
-  logic          [WriteCountW-1:0] write_count;
-  onu_write_t                      link_head;
-  logic                            link_empty;
-  logic                            link_full;
-  logic          [ LinkCountW-1:0] link_count;
+  logic                           wr_valid;
+  logic                           wr_ready;
+  logic         [      SlotW-1:0] wr_slot;
+  logic         [    TcLanes-1:0] wr_lanes;
+  tc_state_t                      wr_state;
+  logic                           link_valid;
+  logic         [       OnuW-1:0] link_onu;
+  onu_conf_t                      link_live;
+  onu_list_t                      link_list;
+  tc_write_t                      write_head;
+  logic                           write_empty;
+  logic                           write_full;
+  logic         [WriteCountW-1:0] write_count;
+  onu_write_t                     link_head;
+  logic                           link_empty;
+  logic                           link_full;
+  logic         [ LinkCountW-1:0] link_count;
 
   // Sweep control
   assign fixed_start = phase_start && (phase == PhFixed) && !abandon;
@@ -278,8 +276,8 @@ module olv_sweep
   assign stop = round_over;
 
   assign read_want = (sweep_state == SweepRun) && (issue_left != '0) && !stop &&
-      ((FetchCountW + 1)'(tc_outstanding) + (FetchCountW + 1)'(fetch_count) <
-       (FetchCountW + 1)'(FetchDepth));
+      ((JoinCountW + 1)'(tc_outstanding) + (JoinCountW + 1)'(join_count) <
+       (JoinCountW + 1)'(JoinDepth));
   assign write_want = !write_empty;
   assign tc_valid = read_want || write_want;
   assign write_fire = tc_gnt && write_want;
@@ -319,7 +317,7 @@ module olv_sweep
   end
 
   // Reads still out at an abandon come back later and are dropped
-  assign tc_outstanding_next = tc_outstanding + FetchCountW'(read_fire) - FetchCountW'(tc_rvalid);
+  assign tc_outstanding_next = tc_outstanding + JoinCountW'(read_fire) - JoinCountW'(tc_rvalid);
   assign tc_land = tc_rvalid && (tc_discard == '0) && !abandon;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,40 +329,87 @@ module olv_sweep
       if (abandon) begin
         tc_discard <= tc_outstanding_next;
       end else if (tc_rvalid && (tc_discard != '0)) begin
-        tc_discard <= tc_discard - FetchCountW'(1);
+        tc_discard <= tc_discard - JoinCountW'(1);
       end
     end
   end
 
-  // T-CONT entries as read
+  // Demand update and hint check as the entry lands
+  olv_rpt_demand #(
+      .Config(Config)
+  ) u_demand (
+      .conf           (tc_rdata.live),
+      .state          (tc_rdata.state),
+      .rec            (tc_rdata.stat[stat_index]),
+      .ctx            (pass_ctx),
+      .min_grant      (sched.min_grant),
+      .state_o        (demand_state),
+      .rec_clear      (rec_clear),
+      .drop_unprov    (drop_unprov),
+      .drop_not_report(drop_not_report),
+      .drop_late      (drop_late)
+  );
+
+  assign hint_in = tc_rdata.hint[hint_index];
+
   always_comb begin
-    fetch_in       = '0;
-    fetch_in.slot  = return_slot;
-    fetch_in.conf  = tc_rdata.live;
-    fetch_in.state = tc_rdata.state;
-    fetch_in.rec   = tc_rdata.stat[stat_index];
-    fetch_in.hint  = tc_rdata.hint[hint_index];
+    land_in = '0;
+    land_in.slot = return_slot;
+    land_in.conf = tc_rdata.live;
+    land_in.state = tc_rdata.state;
+    land_in.hint_valid = hint_in.valid;
+    land_in.hint_match = (hint_in.frame == map_tag) && tc_rdata.live.hint_en &&
+        (hint_in.alloc_id == tc_rdata.live.alloc_id);
+    land_in.hint_words = hint_in.words;
+    if (mode == SweepFixed) begin
+      land_in.state           = demand_state;
+      land_in.rec_clear       = rec_clear;
+      land_in.drop_unprov     = drop_unprov;
+      land_in.drop_not_report = drop_not_report;
+      land_in.drop_late       = drop_late;
+    end
   end
 
+  // The ONU index waits apart for its read, unless the read goes out as the entry lands; the rest
+  // of the slot goes to the join queue
+  assign fetch_bypass = tc_land && fetch_empty;
+  assign land_onu = tc_rdata.live.onu & OnuMask;
+
   olv_sweep_fifo #(
-      .Depth (FetchDepth),
-      .data_t(fetch_t)
+      .Depth (JoinDepth),
+      .data_t(logic [OnuW-1:0])
   ) u_fetch (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (abandon),
-      .push     (tc_land),
-      .push_data(fetch_in),
-      .pop      (onu_read_fire),
+      .push     (tc_land && !(fetch_bypass && onu_read_fire)),
+      .push_data(land_onu),
+      .pop      (onu_read_fire && !fetch_empty),
       .head     (fetch_head),
       .empty    (fetch_empty),
       .full     (fetch_full),
       .count    (fetch_count)
   );
 
+  olv_sweep_fifo #(
+      .Depth (JoinDepth),
+      .data_t(landed_t)
+  ) u_join (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abandon),
+      .push     (tc_land),
+      .push_data(land_in),
+      .pop      (join_pop),
+      .head     (join_head),
+      .empty    (join_empty),
+      .full     (join_full),
+      .count    (join_count)
+  );
+
   // ONU reads, list writes first
   assign onu_write_want = !link_empty;
-  assign onu_read_want = !fetch_empty && !join_full;
+  assign onu_read_want = !fetch_empty || fetch_bypass;
   assign onu_valid = onu_write_want || onu_read_want;
   assign onu_write_fire = onu_gnt && onu_write_want;
   assign onu_read_fire = onu_gnt && !onu_write_want;
@@ -378,7 +423,7 @@ module olv_sweep
       onu_req.wdata.live           = link_head.live;
       onu_req.wdata.list           = link_head.list;
     end else begin
-      onu_req.onu = fetch_head.conf.onu & OnuMask;
+      onu_req.onu = fetch_empty ? land_onu : fetch_head;
     end
   end
 
@@ -400,22 +445,6 @@ module olv_sweep
     end
   end
 
-  olv_sweep_fifo #(
-      .Depth (JoinDepth),
-      .data_t(fetch_t)
-  ) u_join (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abandon),
-      .push     (onu_read_fire),
-      .push_data(fetch_head),
-      .pop      (join_pop),
-      .head     (join_head),
-      .empty    (join_empty),
-      .full     (join_full),
-      .count    (join_count)
-  );
-
   assign onu_in = '{live: onu_rdata.live, list: onu_rdata.list};
 
   olv_sweep_fifo #(
@@ -425,19 +454,32 @@ module olv_sweep
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (abandon),
-      .push     (onu_land),
+      .push     (onu_land && !(onu_empty && join_pop)),
       .push_data(onu_in),
-      .pop      (join_pop),
+      .pop      (join_pop && !onu_empty),
       .head     (onu_head),
       .empty    (onu_empty),
       .full     (onu_full),
       .count    (onu_count)
   );
 
-  // Join of the two reads
-  assign demand_ready = !demand_valid || charge_ready;
-  assign join_ready = !join_valid || demand_ready;
-  assign join_pop = !join_empty && !onu_empty && join_ready;
+  // Join of the two reads; an ONU entry that finds its slot waiting joins as it lands
+  assign onu_ready  = !onu_empty || onu_land;
+  assign onu_join   = onu_empty ? onu_in : onu_head;
+
+  assign join_ready = !join_valid || charge_ready;
+  assign join_pop   = !join_empty && onu_ready && join_ready;
+
+  // A slot cut at the end of the last surplus pass is served its deficit alone when round 1 comes
+  // back to it
+  always_comb begin
+    join_d = '0;
+    join_d.tc = join_head;
+    join_d.onu = onu_join;
+    join_d.eligible = join_head.conf.valid && onu_join.live.active;
+    join_d.turn     = (mode == SweepSurplus) && turn_pending && (join_head.slot == turn_slot) &&
+        (join_head.state.deficit != '0);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,66 +493,17 @@ module olv_sweep
 
   always_ff @(posedge clk) begin
     if (join_pop) begin
-      join_q <= '{tc: join_head, onu: onu_head};
+      join_q <= join_d;
     end
   end
-
-  // Demand update
-  olv_rpt_demand #(
-      .Config(Config)
-  ) u_demand (
-      .conf           (join_q.tc.conf),
-      .state          (join_q.tc.state),
-      .rec            (join_q.tc.rec),
-      .ctx            (pass_ctx),
-      .min_grant      (sched.min_grant),
-      .state_o        (demand_state),
-      .rec_clear      (rec_clear),
-      .drop_unprov    (drop_unprov),
-      .drop_not_report(drop_not_report),
-      .drop_late      (drop_late)
-  );
 
   always_comb begin
-    demand_d = '0;
-    demand_d.slot = join_q.tc.slot;
-    demand_d.onu = join_q.tc.conf.onu & OnuMask;
-    demand_d.eligible = join_q.tc.conf.valid && join_q.onu.live.active;
-    demand_d.conf = join_q.tc.conf;
-    demand_d.state = join_q.tc.state;
-    demand_d.hint = join_q.tc.hint;
-    demand_d.onu_live = join_q.onu.live;
-    demand_d.list = join_q.onu.list;
-
-    // A slot cut at the end of the last surplus pass is served its deficit alone when round 1
-    // comes back to it
-    demand_d.turn = (mode == SweepSurplus) && turn_pending &&
-        (join_q.tc.slot == turn_slot) && (join_q.tc.state.deficit != '0);
-    if (mode == SweepFixed) begin
-      demand_d.state                  = demand_state;
-      demand_d.events.drop_unprov     = drop_unprov;
-      demand_d.events.drop_not_report = drop_not_report;
-      demand_d.events.drop_late       = drop_late;
-      if (rec_clear) begin
-        demand_d.lanes[LaneStat0+32'(stat_index)] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      demand_valid <= 1'b0;
-    end else if (abandon) begin
-      demand_valid <= 1'b0;
-    end else if (demand_ready) begin
-      demand_valid <= join_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (demand_ready && join_valid) begin
-      demand_q <= demand_d;
-    end
+    join_lanes = '0;
+    join_lanes[LaneStat0+32'(stat_index)] = join_q.tc.rec_clear;
+    join_events = '0;
+    join_events.drop_unprov = join_q.tc.drop_unprov;
+    join_events.drop_not_report = join_q.tc.drop_not_report;
+    join_events.drop_late = join_q.tc.drop_late;
   end
 
   // Offer, room and lists
@@ -525,24 +518,26 @@ module olv_sweep
       .fixed_start   (fixed_start),
       .abandon       (abandon),
       .room_init     (room_init),
-      .map_tag       (map_tag),
+      .hint_lane     (hint_index),
       .quantum       (round_quantum),
       .first_round   (first_round),
       .sched         (sched),
       .overhead      (overhead),
-      .in_valid      (demand_valid),
+      .in_valid      (join_valid),
       .in_ready      (charge_ready),
-      .in_slot       (demand_q.slot),
-      .in_onu        (demand_q.onu),
-      .in_eligible   (demand_q.eligible),
-      .in_conf       (demand_q.conf),
-      .in_state      (demand_q.state),
-      .in_hint       (demand_q.hint),
-      .in_onu_live   (demand_q.onu_live),
-      .in_list       (demand_q.list),
-      .in_lanes      (demand_q.lanes),
-      .in_events     (demand_q.events),
-      .in_turn       (demand_q.turn),
+      .in_slot       (join_q.tc.slot),
+      .in_onu        (join_q.tc.conf.onu & OnuMask),
+      .in_eligible   (join_q.eligible),
+      .in_conf       (join_q.tc.conf),
+      .in_state      (join_q.tc.state),
+      .in_hint_valid (join_q.tc.hint_valid),
+      .in_hint_match (join_q.tc.hint_match),
+      .in_hint_words (join_q.tc.hint_words),
+      .in_onu_live   (join_q.onu.live),
+      .in_list       (join_q.onu.list),
+      .in_lanes      (join_lanes),
+      .in_events     (join_events),
+      .in_turn       (join_q.turn),
       .wr_valid      (wr_valid),
       .wr_ready      (wr_ready),
       .wr_slot       (wr_slot),
@@ -606,8 +601,8 @@ module olv_sweep
 
   // The sweep is done once its last write has been granted
   assign drained = ((issue_left == '0) || stop) && (tc_outstanding == '0) &&
-      (onu_outstanding == '0) && fetch_empty && join_empty && onu_empty && !join_valid &&
-      !demand_valid && !charge_busy && write_empty && link_empty;
+      (onu_outstanding == '0) && join_empty && onu_empty && !join_valid && !charge_busy &&
+      write_empty && link_empty;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -665,7 +660,8 @@ module olv_sweep
   assert property (@(posedge clk) disable iff (!rst_n) onu_rvalid |-> onu_outstanding != '0);
 
   olv_sweep_onu_pairs_a :
-  assert property (@(posedge clk) disable iff (!rst_n) onu_count <= join_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      JoinCountW'(onu_count + fetch_count) <= join_count);
 
   olv_sweep_idle_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -681,16 +677,21 @@ module olv_sweep
   olv_sweep_slots_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) slots_written <= CountW'(NumSlots));
 
-  olv_sweep_fetch_credit_a :
+  olv_sweep_join_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (FetchCountW + 1)'(tc_outstanding) + (FetchCountW + 1)'(fetch_count) <=
-      (FetchCountW + 1)'(FetchDepth));
+      (JoinCountW + 1)'(tc_outstanding) + (JoinCountW + 1)'(join_count) <=
+      (JoinCountW + 1)'(JoinDepth));
 
   olv_sweep_fetch_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_land |-> !fetch_full || onu_read_fire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_land |-> !fetch_full || (onu_read_fire && !fetch_empty));
+
+  olv_sweep_join_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_land |-> !join_full || join_pop);
 
   olv_sweep_onu_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) onu_land |-> !onu_full || join_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      onu_land |-> !onu_full || (join_pop && !onu_empty));
 
   olv_sweep_written_at_done_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,7 +22,7 @@ module olv_sweep_charge
     input logic                                     fixed_start,
     input logic                                     abandon,
     input logic        [      WordW-1:0]            room_init,
-    input logic        [       TagW-1:0]            map_tag,
+    input logic        [            1:0]            hint_lane,
     input logic        [      WordW-1:0]            quantum,
     input logic                                     first_round,
     input sched_t                                   sched,
@@ -36,7 +36,9 @@ module olv_sweep_charge
     input  logic                    in_eligible,
     input  tc_conf_t                in_conf,
     input  tc_state_t               in_state,
-    input  hint_rec_t               in_hint,
+    input  logic                    in_hint_valid,
+    input  logic                    in_hint_match,
+    input  logic      [  WordW-1:0] in_hint_words,
     input  onu_conf_t               in_onu_live,
     input  onu_list_t               in_list,
     input  logic      [TcLanes-1:0] in_lanes,
@@ -212,8 +214,9 @@ module olv_sweep_charge
       .conf      (in_conf),
       .eligible  (in_eligible),
       .state     (in_state),
-      .hint      (in_hint),
-      .map_tag   (map_tag),
+      .hint_valid(in_hint_valid),
+      .hint_match(in_hint_match),
+      .hint_words(in_hint_words),
       .state_o   (assured_state),
       .words     (assured_words),
       .hint_clear(hint_clear),
@@ -265,7 +268,7 @@ module olv_sweep_charge
         offer_d.request = (assured_words != '0);
         offer_d.events.hint_drop = hint_drop;
         if (hint_clear) begin
-          offer_d.lanes[LaneHint0+32'(map_tag[1:0])] = 1'b1;
+          offer_d.lanes[LaneHint0+32'(hint_lane)] = 1'b1;
         end
       end
       default: begin
