@@ -5,8 +5,8 @@
 #   run_tests.sh [...] --one KIND TEST SEED [PLUSARGS]
 #
 # A list line is "<kind> <test> <seed> [plusargs]", kind sr, co, sr_small, co_small or
-# unit:<file list>, optionally
-# behind "known:". A test passes when the simulator exits 0 and its log holds a line "PASS".
+# unit:<file list>, optionally behind "known:". The plusarg +random_init starts the design from
+# random register and memory contents. A test passes when the simulator exits 0 and its log holds a line "PASS".
 
 set -u
 
@@ -104,9 +104,16 @@ run_one() {
     status=FAIL
     note="bad file list"
   else
+    # +random_init starts the design from random register and memory contents
+    local init_poppy= init_verilator=
+    if [[ " $plusargs " == *" +random_init "* ]]; then
+      plusargs=$(echo " $plusargs " | sed 's/ +random_init / /')
+      init_poppy="--two-state=random:$seed --two-state-module olv_dba"
+      init_verilator="+verilator+rand+reset+2"
+    fi
     if [ "$sim" = poppy ]; then
       # shellcheck disable=SC2086
-      timeout "$timeout_s" poppy sim -f "$build/$id.f" --top "$top" --seed "$seed" $plusargs \
+      timeout "$timeout_s" poppy sim -f "$build/$id.f" --top "$top" --seed "$seed" $init_poppy $plusargs \
         >> "$log" 2>&1
     else
       local obj=$build/$id.obj
@@ -114,7 +121,8 @@ run_one() {
       # shellcheck disable=SC2086
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module "$top" \
         -Mdir "$obj" -o sim -f "$build/$id.f" >> "$log" 2>&1 \
-        && timeout "$timeout_s" "$obj/sim" +verilator+seed+"$seed" $plusargs >> "$log" 2>&1
+        && timeout "$timeout_s" "$obj/sim" +verilator+seed+"$seed" $init_verilator $plusargs \
+          >> "$log" 2>&1
     fi
     local rc=$?
     if [ $rc -ne 0 ]; then
