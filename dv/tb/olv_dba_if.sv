@@ -6,7 +6,8 @@ interface olv_dba_if
     input logic clk
 );
 
-  logic rst_n;
+  // High at time zero, so that the first reset is seen as a falling edge by every register
+  logic rst_n = 1'b1;
 
   // APB
   logic psel;
