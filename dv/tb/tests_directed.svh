@@ -1092,6 +1092,52 @@ task automatic test_hint_backpressure();
   env.check_counters();
 endtask
 
+// Fallback map from the latest legal deadline at full size: records are held back until the
+// deadline, so only the fallback map can be sent, and it must end before the strobe
+task automatic test_fallback_latest();
+  int deadline;
+  int fallbacks;
+  int latest;
+  longint deadline_cycle;
+  env.cfg.strict_map_done = 0;
+  env.start();
+  setup_profiles();
+  deadline = 35000 * env.cfg.frame_words / 38880;
+  env.add_backlogged(env.cfg.num_tcont, env.cfg.num_onu, SourceReport, 6 << 8, 10 << 8, 4000, 1);
+  env.param_set(ParamDeadline, deadline);
+  env.commit();
+  env.run_frames(3);
+
+  for (int frame = 0; frame < 3; frame++) begin
+    fallbacks = 0;
+    foreach (env.maps[index]) if (env.maps[index].status == 2) fallbacks++;
+    env.cfg.ready_percent = 0;
+    deadline_cycle = env.downstream.next_strobe - env.cfg.frame_words + deadline;
+    while (env.now <= deadline_cycle) env.wait_cycles(1);
+    env.cfg.ready_percent = 100;
+    env.run_frames(1);
+    foreach (env.maps[index]) if (env.maps[index].status == 2) fallbacks--;
+    if (fallbacks != -1) begin
+      env.error(
+          $sformatf(
+          "frame %0d: %0d fallback maps ended before the strobe, expected 1", frame, -fallbacks));
+    end
+  end
+  latest = 0;
+  foreach (env.maps[index]) begin
+    if (env.maps[index].status == 2 && env.maps[index].done_cycle > latest) begin
+      latest = env.maps[index].done_cycle;
+    end
+  end
+  $display("FIGURE fallback_latest: fallback map done at cycle %0d of %0d, deadline %0d", latest,
+           env.cfg.frame_words, deadline);
+
+  // The fixed-sweep parts alone decide a fallback map, so the deficits are read back once here
+  env.resync_deficits();
+  env.run_frames_resync(2);
+  env.check_counters();
+endtask
+
 // A test that needs the co build fails in the sr build
 function automatic bit needs_co(string name);
   if (!env.cfg.co) begin
@@ -1114,6 +1160,7 @@ task automatic run_directed_test(string name, output bit matched);
     "reg_errors": test_reg_errors();
     "quiet_windows": test_quiet_windows();
     "deadline_fallback": test_deadline_fallback();
+    "fallback_latest": test_fallback_latest();
     "strobe_early": test_strobe_early();
     "deprov_same_frame": test_deprov_same_frame();
     "weight_change_surplus": test_weight_change_surplus();
