@@ -1092,6 +1092,29 @@ task automatic test_hint_backpressure();
   env.check_counters();
 endtask
 
+// Reset of the block alone while hints stream in, then the same hints after provisioning again
+task automatic test_hint_reset();
+  env.start();
+  for (int round = 0; round < 2; round++) begin
+    setup_profiles();
+    for (int onu = 0; onu < 4; onu++) env.onu_set(onu, onu, 1);
+    for (int index = 0; index < 16; index++) begin
+      env.tcont_set(index * 4, index % 4, SourceReport, 0, 20 << 8, 1000, 1, 1);
+      env.traffic(index * 4, TrafficRandom, 50);
+    end
+    env.commit();
+    env.run_frames(2);
+    for (int count = 0; count < env.cfg.frame_words / 4; count++) begin
+      env.hint(4 * $urandom_range(15, 0), $urandom_range(5, 1), $urandom_range(2000, 0));
+    end
+    env.wait_cycles($urandom_range(env.cfg.frame_words / 8, 10));
+    if (round == 0) env.reset_dut(3 + $urandom_range(20, 0));
+  end
+  env.wait_hints();
+  env.run_frames(4);
+  env.check_counters();
+endtask
+
 // Fallback map from the latest legal deadline at full size: records are held back until the
 // deadline, so only the fallback map can be sent, and it must end before the strobe
 task automatic test_fallback_latest();
@@ -1175,6 +1198,7 @@ task automatic run_directed_test(string name, output bit matched);
     "hint_deprov": if (!needs_co(name)) test_hint_deprov();
     "hint_race": if (!needs_co(name)) test_hint_race();
     "hint_backpressure": if (!needs_co(name)) test_hint_backpressure();
+    "hint_reset": if (!needs_co(name)) test_hint_reset();
     default: matched = 0;
   endcase
 endtask
