@@ -78,16 +78,11 @@ module olv_sweep
 
   // Queue depths, the least that keep one slot every two cycles without contention
   localparam int unsigned JoinDepth = 3;
-  localparam int unsigned WriteDepth = 2;
-  localparam int unsigned LinkDepth = 2;
   localparam int unsigned JoinCountW = $clog2(JoinDepth + 1);
-  localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
-  localparam int unsigned LinkCountW = $clog2(LinkDepth + 1);
 
   // Older slots that can sit between a slot's ONU read and its charge step (the join queue less
-  // one, the join stage and two in olv_sweep_charge), plus list writes still on their way (the
-  // write-back stage and the link queue)
-  localparam int unsigned LinkHistory = JoinDepth + 3 + LinkDepth;
+  // one, the join stage and the charge step), plus the list write still on its way
+  localparam int unsigned LinkHistory = JoinDepth + 2;
 
   typedef enum logic {
     SweepIdle,
@@ -121,113 +116,92 @@ module olv_sweep
     logic       turn;
   } join_t;
 
-  typedef struct packed {
-    logic [SlotW-1:0]   slot;
-    logic [TcLanes-1:0] lanes;
-    tc_state_t          state;
-  } tc_write_t;
-
-  typedef struct packed {
-    logic [OnuW-1:0] onu;
-    onu_conf_t       live;
-    onu_list_t       list;
-  } onu_write_t;
-
   // Control
-  sweep_state_e                   sweep_state;
-  sweep_mode_e                    mode;
-  logic                           fixed_start;
-  logic                           assured_start;
-  logic                           start;
-  logic                           first_round;
-  logic                           turn_pending;
-  logic         [      SlotW-1:0] turn_slot;
-  logic         [      WordW-1:0] round_quantum;
-  logic         [     CountW-1:0] issue_left;
-  logic         [      SlotW-1:0] read_slot;
-  logic         [      SlotW-1:0] return_slot;
-  logic         [      SlotW-1:0] start_slot;
-  logic                           stop;
-  logic                           round_over;
-  logic                           drained;
-  logic         [      WordW-1:0] room_init;
-  logic         [       TagW-1:0] map_tag;
-  logic                           stat_index;
-  logic         [            1:0] hint_index;
+  sweep_state_e                  sweep_state;
+  sweep_mode_e                   mode;
+  logic                          fixed_start;
+  logic                          assured_start;
+  logic                          start;
+  logic                          first_round;
+  logic                          turn_pending;
+  logic         [     SlotW-1:0] turn_slot;
+  logic         [     WordW-1:0] round_quantum;
+  logic         [    CountW-1:0] issue_left;
+  logic         [     SlotW-1:0] read_slot;
+  logic         [     SlotW-1:0] return_slot;
+  logic         [     SlotW-1:0] start_slot;
+  logic                          stop;
+  logic                          round_over;
+  logic                          drained;
+  logic         [     WordW-1:0] room_init;
+  logic         [      TagW-1:0] map_tag;
+  logic                          stat_index;
+  logic         [           1:0] hint_index;
 
   // T-CONT port
-  logic                           read_want;
-  logic                           write_want;
-  logic                           read_fire;
-  logic                           write_fire;
-  logic         [ JoinCountW-1:0] tc_outstanding;
-  logic         [ JoinCountW-1:0] tc_outstanding_next;
-  logic         [ JoinCountW-1:0] tc_discard;
-  logic                           tc_land;
-  landed_t                        land_in;
-  tc_state_t                      demand_state;
-  logic                           rec_clear;
-  logic                           drop_unprov;
-  logic                           drop_not_report;
-  logic                           drop_late;
-  hint_rec_t                      hint_in;
-  logic         [       OnuW-1:0] fetch_head;
-  logic                           fetch_empty;
-  logic                           fetch_bypass;
-  logic         [       OnuW-1:0] land_onu;
-  logic                           fetch_full;
-  logic         [ JoinCountW-1:0] fetch_count;
+  logic                          read_want;
+  logic                          write_want;
+  logic                          read_fire;
+  logic                          write_fire;
+  logic         [JoinCountW-1:0] tc_outstanding;
+  logic         [JoinCountW-1:0] tc_outstanding_next;
+  logic         [JoinCountW-1:0] tc_discard;
+  logic                          tc_land;
+  landed_t                       land_in;
+  tc_state_t                     demand_state;
+  logic                          rec_clear;
+  logic                          drop_unprov;
+  logic                          drop_not_report;
+  logic                          drop_late;
+  hint_rec_t                     hint_in;
+  logic         [      OnuW-1:0] fetch_head;
+  logic                          fetch_empty;
+  logic                          fetch_bypass;
+  logic         [      OnuW-1:0] land_onu;
+  logic                          fetch_full;
+  logic         [JoinCountW-1:0] fetch_count;
 
   // ONU port
-  logic                           onu_read_want;
-  logic                           onu_write_want;
-  logic                           onu_read_fire;
-  logic                           onu_write_fire;
-  logic         [ JoinCountW-1:0] onu_outstanding;
-  logic         [ JoinCountW-1:0] onu_outstanding_next;
-  logic         [ JoinCountW-1:0] onu_discard;
-  logic                           onu_land;
-  landed_t                        join_head;
-  logic                           join_empty;
-  logic                           join_full;
-  logic         [ JoinCountW-1:0] join_count;
-  onu_fetch_t                     onu_in;
-  onu_fetch_t                     onu_head;
-  onu_fetch_t                     onu_join;
-  logic                           onu_ready;
-  logic                           onu_empty;
-  logic                           onu_full;
-  logic         [ JoinCountW-1:0] onu_count;
-  logic                           join_pop;
+  logic                          onu_read_want;
+  logic                          onu_write_want;
+  logic                          onu_read_fire;
+  logic                          onu_write_fire;
+  logic         [JoinCountW-1:0] onu_outstanding;
+  logic         [JoinCountW-1:0] onu_outstanding_next;
+  logic         [JoinCountW-1:0] onu_discard;
+  logic                          onu_land;
+  landed_t                       join_head;
+  logic                          join_empty;
+  logic                          join_full;
+  logic         [JoinCountW-1:0] join_count;
+  onu_fetch_t                    onu_in;
+  onu_fetch_t                    onu_head;
+  onu_fetch_t                    onu_join;
+  logic                          onu_ready;
+  logic                          onu_empty;
+  logic                          onu_full;
+  logic         [JoinCountW-1:0] onu_count;
+  logic                          join_pop;
 
   // Join stage
-  join_t                          join_d;
-  join_t                          join_q;
-  logic                           join_valid;
-  logic                           join_ready;
-  logic         [    TcLanes-1:0] join_lanes;
-  events_t                        join_events;
-  logic                           charge_ready;
-  logic                           charge_busy;
+  join_t                         join_d;
+  join_t                         join_q;
+  logic                          join_valid;
+  logic                          join_ready;
+  logic         [   TcLanes-1:0] join_lanes;
+  events_t                       join_events;
+  logic                          charge_ready;
+  logic                          charge_busy;
 
   // Write-back
-  logic                           wr_valid;
-  logic                           wr_ready;
-  logic         [      SlotW-1:0] wr_slot;
-  logic         [    TcLanes-1:0] wr_lanes;
-  tc_state_t                      wr_state;
-  logic                           link_valid;
-  logic         [       OnuW-1:0] link_onu;
-  onu_conf_t                      link_live;
-  onu_list_t                      link_list;
-  tc_write_t                      write_head;
-  logic                           write_empty;
-  logic                           write_full;
-  logic         [WriteCountW-1:0] write_count;
-  onu_write_t                     link_head;
-  logic                           link_empty;
-  logic                           link_full;
-  logic         [ LinkCountW-1:0] link_count;
+  logic                          wr_valid;
+  logic         [     SlotW-1:0] wr_slot;
+  logic         [   TcLanes-1:0] wr_lanes;
+  tc_state_t                     wr_state;
+  logic                          link_valid;
+  logic         [      OnuW-1:0] link_onu;
+  onu_conf_t                     link_live;
+  onu_list_t                     link_list;
 
   // Sweep control
   assign fixed_start = phase_start && (phase == PhFixed) && !abandon;
@@ -278,7 +252,7 @@ module olv_sweep
   assign read_want = (sweep_state == SweepRun) && (issue_left != '0) && !stop &&
       ((JoinCountW + 1)'(tc_outstanding) + (JoinCountW + 1)'(join_count) <
        (JoinCountW + 1)'(JoinDepth));
-  assign write_want = !write_empty;
+  assign write_want = wr_valid;
   assign tc_valid = read_want || write_want;
   assign write_fire = tc_gnt && write_want;
   assign read_fire = tc_gnt && !write_want;
@@ -286,9 +260,9 @@ module olv_sweep
   always_comb begin
     tc_req = '0;
     if (write_want) begin
-      tc_req.lane_we     = write_head.lanes;
-      tc_req.slot        = write_head.slot;
-      tc_req.wdata.state = write_head.state;
+      tc_req.lane_we     = wr_lanes;
+      tc_req.slot        = wr_slot;
+      tc_req.wdata.state = wr_state;
     end else begin
       tc_req.slot = read_slot;
     end
@@ -408,7 +382,7 @@ module olv_sweep
   );
 
   // ONU reads, list writes first
-  assign onu_write_want = !link_empty;
+  assign onu_write_want = link_valid;
   assign onu_read_want = !fetch_empty || fetch_bypass;
   assign onu_valid = onu_write_want || onu_read_want;
   assign onu_write_fire = onu_gnt && onu_write_want;
@@ -419,9 +393,9 @@ module olv_sweep
     if (onu_write_want) begin
       onu_req.lane_we[OnuLaneLive] = 1'b1;
       onu_req.lane_we[OnuLaneList] = 1'b1;
-      onu_req.onu                  = link_head.onu;
-      onu_req.wdata.live           = link_head.live;
-      onu_req.wdata.list           = link_head.list;
+      onu_req.onu                  = link_onu;
+      onu_req.wdata.live           = link_live;
+      onu_req.wdata.list           = link_list;
     end else begin
       onu_req.onu = fetch_empty ? land_onu : fetch_head;
     end
@@ -539,11 +513,12 @@ module olv_sweep
       .in_events     (join_events),
       .in_turn       (join_q.turn),
       .wr_valid      (wr_valid),
-      .wr_ready      (wr_ready),
+      .wr_done       (write_fire),
       .wr_slot       (wr_slot),
       .wr_lanes      (wr_lanes),
       .wr_state      (wr_state),
       .link_valid    (link_valid),
+      .link_done     (onu_write_fire),
       .link_onu      (link_onu),
       .link_live     (link_live),
       .link_list     (link_list),
@@ -564,55 +539,20 @@ module olv_sweep
       .busy          (charge_busy)
   );
 
-  // Write-back queues
-  assign wr_ready = !write_full && !link_full;
-
-  olv_sweep_fifo #(
-      .Depth (WriteDepth),
-      .data_t(tc_write_t)
-  ) u_write (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abandon),
-      .push     (wr_valid && wr_ready),
-      .push_data('{slot: wr_slot, lanes: wr_lanes, state: wr_state}),
-      .pop      (write_fire),
-      .head     (write_head),
-      .empty    (write_empty),
-      .full     (write_full),
-      .count    (write_count)
-  );
-
-  olv_sweep_fifo #(
-      .Depth (LinkDepth),
-      .data_t(onu_write_t)
-  ) u_link (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abandon),
-      .push     (link_valid && wr_ready),
-      .push_data('{onu: link_onu, live: link_live, list: link_list}),
-      .pop      (onu_write_fire),
-      .head     (link_head),
-      .empty    (link_empty),
-      .full     (link_full),
-      .count    (link_count)
-  );
-
   // The sweep is done once its last write has been granted
   assign drained = ((issue_left == '0) || stop) && (tc_outstanding == '0) &&
       (onu_outstanding == '0) && join_empty && onu_empty && !join_valid && !charge_busy &&
-      write_empty && link_empty;
+      !wr_valid && !link_valid;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic       [CountW-1:0] slots_written;
-  logic                    write_waited;
-  tc_write_t               write_before;
-  logic                    link_waited;
-  onu_write_t              link_before;
-  logic                    ran_before;
-  logic                    done_before;
+  logic     [CountW-1:0] slots_written;
+  logic                  write_waited;
+  tc_req_t               write_before;
+  logic                  link_waited;
+  onu_req_t              link_before;
+  logic                  ran_before;
+  logic                  done_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,9 +570,9 @@ module olv_sweep
         slots_written <= slots_written + CountW'(1);
       end
       write_waited <= write_want && !tc_gnt && !abandon;
-      write_before <= write_head;
+      write_before <= tc_req;
       link_waited  <= onu_write_want && !onu_gnt && !abandon;
-      link_before  <= link_head;
+      link_before  <= onu_req;
       ran_before   <= (sweep_state == SweepRun);
       done_before  <= done;
     end
@@ -647,11 +587,11 @@ module olv_sweep
   // A write that lost arbitration asks again with the same data
   olv_sweep_write_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_waited |-> write_want && write_head == write_before);
+      write_waited |-> write_want && tc_req == write_before);
 
   olv_sweep_link_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_waited |-> onu_write_want && link_head == link_before);
+      link_waited |-> onu_write_want && onu_req == link_before);
 
   olv_sweep_tc_return_a :
   assert property (@(posedge clk) disable iff (!rst_n) tc_rvalid |-> tc_outstanding != '0);
@@ -694,8 +634,7 @@ module olv_sweep
       onu_land |-> !onu_full || (join_pop && !onu_empty));
 
   olv_sweep_written_at_done_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> write_count == '0 && link_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !wr_valid && !link_valid);
 
   olv_sweep_fixed_all_slots_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,10 +2,11 @@
 //
 // Slots arrive in slot order after the demand update. One register stage works out each slot's
 // offer for the running sweep (fixed, assured or surplus) and everything about its cost that
-// does not depend on the room. The charge step then takes one slot at a time over two cycles:
-// the first picks the extras from the burst-open bit and the PLOAMu query and compares them with
-// the room, the second applies the grant, charges the room and links the slot into its ONU's
-// burst list. A write-back stage behind them builds the new state lane for olv_sweep.
+// does not depend on the room. The charge step then takes the slot in that register over two
+// cycles: the first picks the extras from the burst-open bit and the PLOAMu query and compares
+// them with the room, the second applies the grant, charges the room and links the slot into its
+// ONU's burst list. A write-back stage behind them builds the new state lane and holds it, with
+// the list write, until olv_sweep has both granted.
 
 module olv_sweep_charge
   import olv_pkg::*;
@@ -47,11 +48,12 @@ module olv_sweep_charge
 
     // Write-back
     output logic                    wr_valid,
-    input  logic                    wr_ready,
+    input  logic                    wr_done,
     output logic      [  SlotW-1:0] wr_slot,
     output logic      [TcLanes-1:0] wr_lanes,
     output tc_state_t               wr_state,
     output logic                    link_valid,
+    input  logic                    link_done,
     output logic      [   OnuW-1:0] link_onu,
     output onu_conf_t               link_live,
     output onu_list_t               link_list,
@@ -95,13 +97,11 @@ module olv_sweep_charge
     logic [ExtrasW-1:0] extras_ploam;
     logic [WordW-1:0]   words;
     logic               request;
-    sp_offer_t          offer;
     logic [TcLanes-1:0] lanes;
     events_t            events;
   } offer_stage_t;
 
   typedef struct packed {
-    offer_stage_t       slot_info;
     logic               open;
     logic               ploam;
     logic [ExtrasW-1:0] extras;
@@ -147,6 +147,8 @@ module olv_sweep_charge
   logic                            hint_clear;
   logic                            hint_drop;
   sp_offer_t                       stage_offer;
+  sp_offer_t                       surplus_d;
+  sp_offer_t                       surplus_q;
   logic          [      WordW-1:0] stage_quantum;
   logic          [    ExtrasW-1:0] dbru_words;
   logic          [    ExtrasW-1:0] burst_words;
@@ -174,8 +176,8 @@ module olv_sweep_charge
   post_stage_t                     post_d;
   post_stage_t                     post_q;
   logic                            post_valid;
+  logic                            post_link;
   logic                            post_free;
-  logic                            post_fire;
 
   // Weight sum, one cycle behind the write-back
   logic                            weight_valid;
@@ -201,8 +203,8 @@ module olv_sweep_charge
       .state_o    (fixed_state),
       .words      (fixed_words),
       .request    (fixed_request),
-      .fit_words  (charge_q.slot_info.words),
-      .fit_request(charge_q.slot_info.request),
+      .fit_words  (offer_q.words),
+      .fit_request(offer_q.request),
       .room       (charge_q.room),
       .alloc      (fixed_alloc),
       .shortfall  (fixed_shortfall)
@@ -221,7 +223,7 @@ module olv_sweep_charge
       .words     (assured_words),
       .hint_clear(hint_clear),
       .hint_drop (hint_drop),
-      .fit_words (charge_q.slot_info.words),
+      .fit_words (offer_q.words),
       .room      (charge_q.room),
       .grant     (assured_grant),
       .alloc     (assured_alloc),
@@ -248,6 +250,7 @@ module olv_sweep_charge
 
   always_comb begin
     offer_d          = '0;
+    surplus_d        = '0;
     offer_d.slot     = in_slot;
     offer_d.onu      = in_onu;
     offer_d.conf     = in_conf;
@@ -273,7 +276,7 @@ module olv_sweep_charge
       end
       default: begin
         offer_d.state = in_state;
-        offer_d.offer = stage_offer;
+        surplus_d     = stage_offer;
       end
     endcase
     offer_d.first = !offer_d.state.alloc;
@@ -286,13 +289,14 @@ module olv_sweep_charge
     end
   end
 
-  // A slot enters the charge step when the previous one has left it
+  // The slot in the offer register enters the charge step, and the register takes the next slot
+  // when the charge step fires or skips it
   assign offer_take = offer_valid && !charge_valid;
 
   // A surplus round ends when the room runs out or at the first slot the room cuts
   assign round_over = (mode == SweepSurplus) && ((room == '0) || round_cut);
   assign offer_skip = round_over;
-  assign in_ready   = !offer_valid || offer_take;
+  assign in_ready   = !offer_valid || fire || (offer_take && offer_skip);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,20 +308,29 @@ module olv_sweep_charge
     end
   end
 
+  // The grant step reads the surplus offer in every cycle and checks that it is well formed, so
+  // that register leaves reset empty rather than at whatever the flip-flops power up with
   always_ff @(posedge clk) begin
     if (in_ready && in_valid) begin
       offer_q <= offer_d;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      surplus_q <= '0;
+    end else if (in_ready && in_valid) begin
+      surplus_q <= surplus_d;
+    end
+  end
+
   // Charge step, first cycle: extras against the room
-  assign ploam_onu = charge_valid ? charge_q.slot_info.onu : offer_q.onu;
+  assign ploam_onu = offer_q.onu;
 
   always_comb begin
-    charge_d           = '0;
-    charge_d.slot_info = offer_q;
-    charge_d.open      = open_vec[onu_index(offer_q.onu)];
-    charge_d.ploam     = offer_q.first && !charge_d.open && ploam_pending;
+    charge_d       = '0;
+    charge_d.open  = open_vec[onu_index(offer_q.onu)];
+    charge_d.ploam = offer_q.first && !charge_d.open && ploam_pending;
     if (charge_d.open) begin
       charge_d.extras = offer_q.extras_open;
     end else if (ploam_pending) begin
@@ -359,8 +372,8 @@ module olv_sweep_charge
   olv_sp_grant #(
       .Config(Config)
   ) u_grant (
-      .offer    (charge_q.slot_info.offer),
-      .deficit  (charge_q.slot_info.state.deficit),
+      .offer    (surplus_q),
+      .deficit  (offer_q.state.deficit),
       .room     (charge_q.room),
       .min_grant(sched.min_grant),
       .grant    (surplus_grant)
@@ -370,7 +383,7 @@ module olv_sweep_charge
     case (mode)
       SweepFixed: begin
         alloc          = fixed_alloc;
-        data           = charge_q.slot_info.words;
+        data           = offer_q.words;
         slot_shortfall = fixed_shortfall;
       end
       SweepAssured: begin
@@ -386,53 +399,55 @@ module olv_sweep_charge
     endcase
   end
 
-  assign post_free = !post_valid || post_fire;
+  assign post_free = (!post_valid || wr_done) && (!post_link || link_done);
   assign fire = charge_valid && post_free;
-  assign link = alloc && charge_q.slot_info.first;
+  assign link = alloc && offer_q.first;
 
   always_comb begin
     list_new      = charge_q.list;
-    list_new.head = charge_q.slot_info.slot;
+    list_new.head = offer_q.slot;
     if (mode == SweepFixed) begin
-      list_new.fixed_head = charge_q.slot_info.slot;
+      list_new.fixed_head = offer_q.slot;
     end
   end
 
   always_comb begin
     post_d          = '0;
-    post_d.slot     = charge_q.slot_info.slot;
-    post_d.onu      = charge_q.slot_info.onu;
-    post_d.conf     = charge_q.slot_info.conf;
-    post_d.state    = charge_q.slot_info.state;
-    post_d.eligible = charge_q.slot_info.eligible;
+    post_d.slot     = offer_q.slot;
+    post_d.onu      = offer_q.onu;
+    post_d.conf     = offer_q.conf;
+    post_d.state    = offer_q.state;
+    post_d.eligible = offer_q.eligible;
     post_d.alloc    = alloc;
     post_d.data     = data;
     post_d.link     = link;
-    post_d.onu_live = charge_q.slot_info.onu_live;
+    post_d.onu_live = offer_q.onu_live;
     post_d.list     = list_new;
-    post_d.lanes    = charge_q.slot_info.lanes | (TcLanes'(1) << LaneState);
+    post_d.lanes    = offer_q.lanes | (TcLanes'(1) << LaneState);
     post_d.again    = surplus_grant.again;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
     end
 
     // The first T-CONT of a burst points at itself to mark the tail
-    post_d.next = charge_q.open ? charge_q.list.head : charge_q.slot_info.slot;
+    post_d.next = charge_q.open ? charge_q.list.head : offer_q.slot;
   end
 
   // Charge step, write-back: the state add sits one cycle behind the room so that it stays off
-  // the room loop
-  assign post_fire = post_valid && wr_ready;
-
+  // the room loop. The state write and the list write are granted apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post_valid <= 1'b0;
+      post_link  <= 1'b0;
     end else if (abandon) begin
       post_valid <= 1'b0;
+      post_link  <= 1'b0;
     end else if (fire) begin
       post_valid <= 1'b1;
-    end else if (post_fire) begin
-      post_valid <= 1'b0;
+      post_link  <= link;
+    end else begin
+      if (wr_done) post_valid <= 1'b0;
+      if (link_done) post_link <= 1'b0;
     end
   end
 
@@ -462,7 +477,7 @@ module olv_sweep_charge
   assign wr_slot = post_q.slot;
   assign wr_lanes = post_q.lanes;
   assign wr_state = state_new;
-  assign link_valid = post_valid && post_q.link;
+  assign link_valid = post_link;
   assign link_onu = post_q.onu;
   assign link_live = post_q.onu_live;
   assign link_list = post_q.list;
@@ -487,9 +502,9 @@ module olv_sweep_charge
         room <= charge_q.room.avail - data;
       end
       if (link) begin
-        open_vec[onu_index(charge_q.slot_info.onu)] <= 1'b1;
+        open_vec[onu_index(offer_q.onu)] <= 1'b1;
         if (mode == SweepFixed) begin
-          fixed_open_vec[onu_index(charge_q.slot_info.onu)] <= 1'b1;
+          fixed_open_vec[onu_index(offer_q.onu)] <= 1'b1;
         end
       end
       if (slot_shortfall) begin
@@ -506,8 +521,7 @@ module olv_sweep_charge
       history <= '0;
     end else if (fire && link) begin
       history <= {
-        history[LinkHistory-2:0],
-        link_entry_t'{valid: 1'b1, onu: charge_q.slot_info.onu, list: list_new}
+        history[LinkHistory-2:0], link_entry_t'{valid: 1'b1, onu: offer_q.onu, list: list_new}
       };
     end
   end
@@ -523,17 +537,15 @@ module olv_sweep_charge
       events       <= '0;
       resume_valid <= 1'b0;
       if (fire && !abandon) begin
-        events.drop_unprov     <= charge_q.slot_info.events.drop_unprov;
-        events.drop_not_report <= charge_q.slot_info.events.drop_not_report;
-        events.drop_late       <= charge_q.slot_info.events.drop_late;
-        events.hint_drop       <= charge_q.slot_info.events.hint_drop;
+        events.drop_unprov     <= offer_q.events.drop_unprov;
+        events.drop_not_report <= offer_q.events.drop_not_report;
+        events.drop_late       <= offer_q.events.drop_late;
+        events.hint_drop       <= offer_q.events.hint_drop;
         events.shortfall       <= slot_shortfall;
-        if (mode == SweepSurplus && charge_q.slot_info.offer.eligible &&
-            (alloc || surplus_grant.cut)) begin
+        if (mode == SweepSurplus && surplus_q.eligible && (alloc || surplus_grant.cut)) begin
           resume_valid <= 1'b1;
-          resume_cut <= surplus_grant.cut;
-          resume_slot  <= surplus_grant.cut ? charge_q.slot_info.slot :
-              (charge_q.slot_info.slot + SlotW'(1)) & SlotMask;
+          resume_cut   <= surplus_grant.cut;
+          resume_slot  <= surplus_grant.cut ? offer_q.slot : (offer_q.slot + SlotW'(1)) & SlotMask;
         end
       end
     end
@@ -544,12 +556,12 @@ module olv_sweep_charge
     if (!rst_n) begin
       weight_valid <= 1'b0;
     end else begin
-      weight_valid <= post_fire && !abandon && (mode != SweepFixed);
+      weight_valid <= wr_done && !abandon && (mode != SweepFixed);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (post_fire) begin
+    if (wr_done) begin
       weight_assured  <= (mode == SweepAssured);
       weight_eligible <= post_q.eligible;
       weight_again    <= post_q.again;
@@ -585,7 +597,7 @@ module olv_sweep_charge
   // A cut round reports no weight, so that no further round runs
   assign weight_sum = round_cut ? '0 : weight_total;
 
-  assign busy = offer_valid || charge_valid || post_valid || weight_valid;
+  assign busy = offer_valid || charge_valid || post_valid || post_link || weight_valid;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -597,8 +609,8 @@ module olv_sweep_charge
   logic [           SlotW-1:0]            onu_last_link;
 
   assign cost = (ExtrasW + 1)'(charge_q.extras) + (ExtrasW + 1)'(data);
-  assign open_now = open_vec[onu_index(charge_q.slot_info.onu)];
-  assign onu_last_link = last_link[onu_index(charge_q.slot_info.onu)];
+  assign open_now = open_vec[onu_index(offer_q.onu)];
+  assign onu_last_link = last_link[onu_index(offer_q.onu)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -610,8 +622,8 @@ module olv_sweep_charge
       if (fixed_start) begin
         linked <= '0;
       end else if (fire && link) begin
-        linked[charge_q.slot_info.slot]              <= 1'b1;
-        last_link[onu_index(charge_q.slot_info.onu)] <= charge_q.slot_info.slot;
+        linked[offer_q.slot]              <= 1'b1;
+        last_link[onu_index(offer_q.onu)] <= offer_q.slot;
       end
     end
   end
@@ -641,21 +653,20 @@ module olv_sweep_charge
   // Every slot joins a list once per map, after the head it points at, so a walk from any head
   // ends at a self-pointer within num_tcont steps
   olv_sweep_charge_link_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire && link |-> !linked[charge_q.slot_info.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) fire && link |-> !linked[offer_q.slot]);
 
   olv_sweep_charge_link_head_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && link && charge_q.open |-> linked[charge_q.list.head] &&
-      charge_q.list.head != charge_q.slot_info.slot && charge_q.list.head == onu_last_link);
+      charge_q.list.head != offer_q.slot && charge_q.list.head == onu_last_link);
 
   olv_sweep_charge_tail_self_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && link && !charge_q.open |-> post_d.next == charge_q.slot_info.slot);
+      fire && link && !charge_q.open |-> post_d.next == offer_q.slot);
 
   olv_sweep_charge_ploam_open_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ploam_charge |-> !charge_q.open && charge_q.slot_info.first);
+      ploam_charge |-> !charge_q.open && offer_q.first);
 
   olv_sweep_charge_cut_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -667,9 +678,13 @@ module olv_sweep_charge
 
   olv_sweep_charge_write_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      post_valid && !wr_ready && !abandon |=> post_valid && $stable(
+      (post_valid && !wr_done || post_link && !link_done) && !abandon |=> $stable(
       post_q
   ));
+
+  olv_sweep_charge_done_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!wr_done || post_valid) && (!link_done || post_link));
 `endif
 
 endmodule
