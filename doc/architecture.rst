@@ -136,9 +136,19 @@ ONU in a map points at itself to mark the tail.
 Surplus rounds
 --------------
 
-``olv_sp`` divides the room by the weight sum with a sequential restoring divider (one quotient
-bit per cycle), starts a round at the resume pointer, and after each round decides from the
-room and the new weight sum whether another one runs.
+``olv_sp`` divides the frame length by the weight sum of round 1 with a sequential restoring
+divider (one quotient bit per cycle), and every round of the pass uses that one quantum. It starts
+each round at the resume pointer, and after each round decides from the room and the new weight
+sum whether another one runs. The sweep engine ends the rounds at the first slot that the room
+cuts: the resume pointer stays on that slot, and its turn stays open, so that the next pass serves
+its remaining deficit before anyone gets a new quantum. A cut always leaves at least one minimum
+grant owed, so the open turn never has to grant less than the minimum grant.
+
+We got here in three steps, each forced by a failing fairness test. With the quantum sized from
+the room left and the pointer moved past the cut slot, a slot near the end of the ring was cut
+every frame and its deficit was never served. Keeping the pointer on the cut slot but adding a
+fresh quantum to its deficit let the cut slots run ahead. And a per-round quantum gave whichever
+slot opened round 2 a larger share every frame. The measured deviation is in the README.
 
 Packer and emitter
 ------------------
@@ -170,8 +180,8 @@ leaves every lane with one writer per phase. Hints became blind writes into per-
 the same reason, and they take priority over the phase engine so that a hint is always stored
 before the pass of its target map. Credits keep only their fraction between frames, so that
 banked credit never takes room from another T-CONT's current guarantee. All four surplus rounds
-use the weighted quantum, because an unweighted last round hands the remaining room to whichever
-T-CONT comes first. Probes for idle monitor-sourced T-CONTs moved from the fixed sweep to the
+use the weighted quantum of round 1, because an unweighted last round hands the remaining room to
+whichever T-CONT comes first. Probes for idle monitor-sourced T-CONTs moved from the fixed sweep to the
 first surplus round, so that they never displace a guarantee. A report-sourced T-CONT that still
 has demand is polled when its report is two frames old, so that a fresh report arrives before the
 old one ages out. The frame number is loaded from the framer at every strobe, so a reset of the
