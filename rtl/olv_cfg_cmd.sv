@@ -81,7 +81,7 @@ module olv_cfg_cmd
   localparam int unsigned Arg0W = 27;
   localparam int unsigned TcCountW = SlotW + 1;
   localparam int unsigned OnuCountW = OnuW + 1;
-  localparam int unsigned SweepDepth = 4;
+  localparam int unsigned SweepDepth = 3;
   localparam int unsigned SweepPtrW = 2;
   localparam int unsigned SweepCountW = 3;
   localparam int unsigned SettleCycles = ReadLatency + 1;
@@ -197,6 +197,15 @@ module olv_cfg_cmd
     return (32'(ptr) == Depth - 1) ? '0 : ptr + PtrW'(1);
   endfunction
 
+  function automatic logic [SweepPtrW-1:0] next_sweep_ptr(input logic [SweepPtrW-1:0] ptr);
+    return (32'(ptr) == SweepDepth - 1) ? '0 : ptr + SweepPtrW'(1);
+  endfunction
+
+  // The pointers never pass the last entry; the guard keeps the read inside the array all the same
+  function automatic logic [SweepPtrW-1:0] sweep_index(input logic [SweepPtrW-1:0] ptr);
+    return (32'(ptr) < SweepDepth) ? ptr : '0;
+  endfunction
+
   // The rates and reserved fields go unread here
   // verilator lint_off UNUSEDSIGNAL
   function automatic conf_word_t conf_word(input tc_conf_t conf);
@@ -235,8 +244,10 @@ module olv_cfg_cmd
   logic       [      Depth-1:0]            head_onehot;
   logic       [       PtrW-1:0]            head;
   logic       [       PtrW-1:0]            tail;
+  logic                                    push;
   logic                                    push_q;
-  cmd_t                                    push_cmd_q;
+  logic       [       PtrW-1:0]            push_slot;
+  logic                                    push_read;
   cmd_t                                    head_cmd;
   logic                                    head_valid;
   logic                                    head_commit;
@@ -276,6 +287,7 @@ module olv_cfg_cmd
   // Queue state
   assign op_legal = (push_op != OpNone) && (push_op <= OpReadOnu);
   assign push_ok  = op_legal && (32'(queue_count) + 32'(push_q) < Depth);
+  assign push     = push_valid && push_ok;
 
   for (genvar index = 0; index < Depth; index++) begin : g_queue_flags
     assign queued_commit[index] = queue_valid[index] && (queue[index].op == OpCommit);
@@ -298,22 +310,18 @@ module olv_cfg_cmd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_q     <= 1'b0;
-      push_cmd_q <= '0;
+      push_q    <= 1'b0;
+      push_slot <= '0;
+      push_read <= 1'b0;
     end else begin
-      push_q <= push_valid && push_ok;
-      push_cmd_q <= '{
-          op: op_e'(push_op),
-          arg0: push_args[0][Arg0W-1:0],
-          arg1: push_args[1],
-          arg2: push_args[2][RateW-1:0],
-          arg3: push_args[3][RateW-1:0]
-      };
+      push_q    <= push;
+      push_slot <= tail;
+      push_read <= push && ((push_op == OpReadTcont) || (push_op == OpReadOnu));
     end
   end
 
-  // A push lands one cycle after its APB write, so that a write in the strobe's frame is not
-  // armed by that strobe
+  // A push is written in the cycle of its APB write but turns valid one cycle later, so that a
+  // write in the strobe's frame is not armed by that strobe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue       <= '0;
@@ -333,11 +341,20 @@ module olv_cfg_cmd
         head              <= next_ptr(head);
       end
 
+      if (push) begin
+        queue[tail] <= '{
+            op: op_e'(push_op),
+            arg0: push_args[0][Arg0W-1:0],
+            arg1: push_args[1],
+            arg2: push_args[2][RateW-1:0],
+            arg3: push_args[3][RateW-1:0]
+        };
+        tail <= next_ptr(tail);
+      end
+
       if (push_q) begin
-        queue[tail]       <= push_cmd_q;
-        queue_valid[tail] <= 1'b1;
-        queue_armed[tail] <= 1'b0;
-        tail              <= next_ptr(tail);
+        queue_valid[push_slot] <= 1'b1;
+        queue_armed[push_slot] <= 1'b0;
       end
 
       queue_count <= queue_count + QueueCountW'(push_q) - QueueCountW'(pop);
@@ -425,6 +442,8 @@ module olv_cfg_cmd
   conf_word_t read_live;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The head command stays in place until it finishes, so the engine reads it there
+  assign active = head_cmd;
   assign start = (eng_state == EngIdle) && head_valid && !head_commit && init_done &&
       !commit_active && !commit_retire && (phase != PhCommit);
 
@@ -529,11 +548,9 @@ module olv_cfg_cmd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state <= EngIdle;
-      active    <= '0;
       captured  <= '0;
     end else begin
       eng_state <= eng_next;
-      if (start) active <= head_cmd;
       if ((eng_state == EngWait) && cmd_tc_rvalid) captured <= tc_rdata.shadow;
     end
   end
@@ -564,10 +581,8 @@ module olv_cfg_cmd
   end
 
   // Results
-  logic push_read;
   logic finish_read;
 
-  assign push_read   = push_q && ((push_cmd_q.op == OpReadTcont) || (push_cmd_q.op == OpReadOnu));
   assign finish_read = finish && ((active.op == OpReadTcont) || (active.op == OpReadOnu));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -671,7 +686,7 @@ module olv_cfg_cmd
 
   assign tc_reads_left = (32'(tc_next_read) < Config.num_tcont);
   assign tc_writes_left = (32'(tc_next_write) < Config.num_tcont);
-  assign tc_copy = tc_fifo[tc_fifo_head];
+  assign tc_copy = tc_fifo[sweep_index(tc_fifo_head)];
   assign identity_change = (tc_rdata.shadow.valid != tc_rdata.live.valid) ||
       (tc_rdata.shadow.alloc_id != tc_rdata.live.alloc_id) ||
       (tc_rdata.shadow.onu != tc_rdata.live.onu) || (tc_rdata.shadow.src != tc_rdata.live.src);
@@ -716,9 +731,9 @@ module olv_cfg_cmd
 
       if (csw_tc_rvalid) begin
         tc_fifo[tc_fifo_tail] <= '{renew: identity_change, conf: tc_rdata.shadow};
-        tc_fifo_tail <= tc_fifo_tail + SweepPtrW'(1);
+        tc_fifo_tail <= next_sweep_ptr(tc_fifo_tail);
       end
-      if (tc_copy_write && csw_tc_gnt) tc_fifo_head <= tc_fifo_head + SweepPtrW'(1);
+      if (tc_copy_write && csw_tc_gnt) tc_fifo_head <= next_sweep_ptr(tc_fifo_head);
 
       tc_fifo_count <= tc_fifo_count + SweepCountW'(csw_tc_rvalid) -
           SweepCountW'(tc_copy_write && csw_tc_gnt);
@@ -743,7 +758,7 @@ module olv_cfg_cmd
   logic                        onu_copy_write;
   logic                        onu_copy_read;
 
-  assign onu_copy = onu_fifo[onu_fifo_head];
+  assign onu_copy = onu_fifo[sweep_index(onu_fifo_head)];
 
   assign onu_reads_left = (32'(onu_next_read) < Config.num_onu);
   assign onu_writes_left = (32'(onu_next_write) < Config.num_onu);
@@ -788,9 +803,9 @@ module olv_cfg_cmd
 
       if (csw_onu_rvalid) begin
         onu_fifo[onu_fifo_tail] <= '{shadow: onu_rdata.shadow, list: onu_rdata.list};
-        onu_fifo_tail <= onu_fifo_tail + SweepPtrW'(1);
+        onu_fifo_tail <= next_sweep_ptr(onu_fifo_tail);
       end
-      if (onu_copy_write && csw_onu_gnt) onu_fifo_head <= onu_fifo_head + SweepPtrW'(1);
+      if (onu_copy_write && csw_onu_gnt) onu_fifo_head <= next_sweep_ptr(onu_fifo_head);
 
       onu_fifo_count <= onu_fifo_count + SweepCountW'(csw_onu_rvalid) -
           SweepCountW'(onu_copy_write && csw_onu_gnt);
@@ -836,7 +851,8 @@ module olv_cfg_cmd
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) == $countones(queue_valid));
 
   olv_cfg_cmd_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_q |-> !queue_valid[tail]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> !queue_valid[tail] && !(push_q && push_slot == tail));
 
   olv_cfg_cmd_pop_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
