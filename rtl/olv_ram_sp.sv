@@ -2,9 +2,10 @@
 //
 // Arrays of up to 4,096 bits are kept in flip-flops. Larger ones are tiled onto fakeram macros
 // 256 words deep: the upper address bits select a bank, and each bank is a row of macros whose
-// widths are the cheapest cover of Width. Both forms register the word they read and then register
-// it once more here, so rdata is valid ReadLatency cycles after the access and always comes from a
-// flip-flop.
+// widths are the cheapest cover of Width. Either way rdata is valid ReadLatency cycles after the
+// access. The flip-flop form registers the word it reads and then registers it once more, and
+// holds it until the next read. The macros take each access one cycle late from registers here,
+// and their own output register gives the read data, which is valid in that one cycle only.
 
 module olv_ram_sp #(
     parameter  int unsigned Depth,
@@ -98,31 +99,22 @@ module olv_ram_sp #(
     return offset;
   endfunction
 
-  // Access pipeline
-  logic             read_access;
-  logic             read_stage;
-  logic [Width-1:0] read_word;
-
-  assign read_access = req && !we;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_stage <= 1'b0;
-    end else begin
-      read_stage <= read_access;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_stage) begin
-      rdata <= read_word;
-    end
-  end
-
   if (Depth * Width <= FlopBits) begin : g_flops
 
-    logic [Width-1:0] mem  [Depth];
+    logic [Width-1:0] mem         [Depth];
     logic [Width-1:0] word;
+    logic             read_stage;
+    logic             read_access;
+
+    assign read_access = req && !we;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_stage <= 1'b0;
+      end else begin
+        read_stage <= read_access;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (req && we) begin
@@ -136,7 +128,11 @@ module olv_ram_sp #(
       end
     end
 
-    assign read_word = word;
+    always_ff @(posedge clk) begin
+      if (read_stage) begin
+        rdata <= word;
+      end
+    end
 
   end else begin : g_macros
 
@@ -146,38 +142,59 @@ module olv_ram_sp #(
     localparam int unsigned TiledW = column_offset(Width, Columns);
     localparam int unsigned LowW = (AddrW < TileAddrW) ? AddrW : TileAddrW;
 
+    logic                 req_q;
+    logic                 we_q;
+    logic [    AddrW-1:0] addr_q;
+    logic [    Width-1:0] wdata_q;
     logic [TileAddrW-1:0] tile_addr;
     logic [    BankW-1:0] bank;
     logic [   TiledW-1:0] tiled_wdata;
     logic [   TiledW-1:0] bank_rdata  [Banks];
 
-    assign tile_addr   = TileAddrW'(addr[LowW-1:0]);
-    assign tiled_wdata = TiledW'(wdata);
+    // Access register; its address and data fan out to every macro of the lane, which is too
+    // much load to put behind the arbiter in the same cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_q <= 1'b0;
+        we_q  <= 1'b0;
+      end else begin
+        req_q <= req;
+        we_q  <= we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      addr_q  <= addr;
+      wdata_q <= wdata;
+    end
+
+    assign tile_addr   = TileAddrW'(addr_q[LowW-1:0]);
+    assign tiled_wdata = TiledW'(wdata_q);
 
     if (Banks > 1) begin : g_bank_select
       logic [BankW-1:0] read_bank;
 
-      assign bank = addr[AddrW-1:TileAddrW];
+      assign bank = addr_q[AddrW-1:TileAddrW];
 
       // The macro drives rd_out only in the cycle after a read, so remember which bank it was
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           read_bank <= '0;
-        end else if (read_access) begin
+        end else if (req_q && !we_q) begin
           read_bank <= bank;
         end
       end
 
-      assign read_word = bank_rdata[read_bank][Width-1:0];
+      assign rdata = bank_rdata[read_bank][Width-1:0];
     end else begin : g_single_bank
-      assign bank = '0;
-      assign read_word = bank_rdata[0][Width-1:0];
+      assign bank  = '0;
+      assign rdata = bank_rdata[0][Width-1:0];
     end
 
     for (genvar row = 0; row < Banks; row++) begin : g_bank
       logic select;
 
-      assign select = req && (bank == BankW'(row));
+      assign select = req_q && (bank == BankW'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
         localparam int unsigned ColumnW = column_width(Width, column);
@@ -187,7 +204,7 @@ module olv_ram_sp #(
           fakeram_256x128 u_macro (
               .clk    (clk),
               .ce_in  (select),
-              .we_in  (we),
+              .we_in  (we_q),
               .addr_in(tile_addr),
               .wd_in  (tiled_wdata[Offset+:ColumnW]),
               .rd_out (bank_rdata[row][Offset+:ColumnW])
@@ -196,7 +213,7 @@ module olv_ram_sp #(
           fakeram_256x64 u_macro (
               .clk    (clk),
               .ce_in  (select),
-              .we_in  (we),
+              .we_in  (we_q),
               .addr_in(tile_addr),
               .wd_in  (tiled_wdata[Offset+:ColumnW]),
               .rd_out (bank_rdata[row][Offset+:ColumnW])
@@ -205,7 +222,7 @@ module olv_ram_sp #(
           fakeram7_256x34 u_macro (
               .clk    (clk),
               .ce_in  (select),
-              .we_in  (we),
+              .we_in  (we_q),
               .addr_in(tile_addr),
               .wd_in  (tiled_wdata[Offset+:ColumnW]),
               .rd_out (bank_rdata[row][Offset+:ColumnW])
@@ -214,7 +231,7 @@ module olv_ram_sp #(
           fakeram7_256x32 u_macro (
               .clk    (clk),
               .ce_in  (select),
-              .we_in  (we),
+              .we_in  (we_q),
               .addr_in(tile_addr),
               .wd_in  (tiled_wdata[Offset+:ColumnW]),
               .rd_out (bank_rdata[row][Offset+:ColumnW])
