@@ -1,8 +1,8 @@
 // Burst packer
 //
 // The packer turns the burst lists left by the sweeps into records with StartTimes. ONUs with a
-// burst are picked from the open vector by a priority encoder and their entries fetched up to two
-// ahead on the ONU port, while each list is walked on the T-CONT port. The next read is issued from
+// burst are picked in order from the open vector, the lowest open one above the last pick, and
+// their entries fetched up to two ahead on the ONU port, while each list is walked on the T-CONT port. The next read is issued from
 // the read data in the cycle it returns, so a record costs two cycles, and a two-entry queue in
 // front of the output register keeps the read in flight when the emitter stalls.
 
@@ -115,20 +115,27 @@ module olv_pk
     logic [ProfileW-1:0] profile;
   } entry_t;
 
-  function automatic logic [NumOnu-1:0] lowest_one(input logic [NumOnu-1:0] vec);
-    logic [NumOnu-1:0] below;
-    below = vec << 1;
-    for (int unsigned shift = 1; shift < NumOnu; shift <<= 1) begin
-      below |= below << shift;
+  // ONU search in two levels: groups of GroupW ONUs, then the ONUs of one group
+  localparam int unsigned LowW = (OnuIdxW + 1) / 2;
+  localparam int unsigned HighW = OnuIdxW - LowW;
+  localparam int unsigned GroupW = 1 << LowW;
+  localparam int unsigned Groups = 1 << HighW;
+  localparam int unsigned GroupIdxW = (HighW > 0) ? HighW : 1;
+
+  function automatic logic [LowW-1:0] first_in_group(input logic [GroupW-1:0] vec);
+    logic [LowW-1:0] index;
+    index = '0;
+    for (int bit_index = GroupW - 1; bit_index >= 0; bit_index--) begin
+      if (vec[bit_index]) index = LowW'(bit_index);
     end
-    return vec & ~below;
+    return index;
   endfunction
 
-  function automatic logic [OnuIdxW-1:0] encode(input logic [NumOnu-1:0] onehot);
-    logic [OnuIdxW-1:0] index;
+  function automatic logic [GroupIdxW-1:0] first_group(input logic [Groups-1:0] vec);
+    logic [GroupIdxW-1:0] index;
     index = '0;
-    for (int unsigned bit_index = 0; bit_index < NumOnu; bit_index++) begin
-      index |= onehot[bit_index] ? OnuIdxW'(bit_index) : '0;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (vec[group]) index = GroupIdxW'(group);
     end
     return index;
   endfunction
@@ -171,12 +178,13 @@ module olv_pk
   logic                          flush;
   logic                          reads_clear;
   logic                          launch;
-  logic                          launch_fallback;
   logic                          run;
 
   // ONU side
-  logic        [     NumOnu-1:0] remaining;
-  logic        [     NumOnu-1:0] pick_onehot;
+  logic                          picking;
+  logic        [    OnuIdxW-1:0] next_onu;
+  logic                          found;
+  logic        [    OnuIdxW-1:0] found_onu;
   logic                          sel_valid;
   logic        [    OnuIdxW-1:0] sel_onu;
   logic                          sel_load;
@@ -233,7 +241,6 @@ module olv_pk
   // Reads of an abandoned walk must come back before the next one begins
   assign reads_clear = (tc_pipe == '0) && !onu_busy;
   assign launch = reads_clear && (start_req || (walk_state == WalkWait && !stop));
-  assign launch_fallback = start_req ? (phase == PhFallback) : fallback;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,25 +256,74 @@ module olv_pk
     end
   end
 
-  // ONU pick
-  assign pick_onehot = lowest_one(remaining);
-  assign sel_load = run && (remaining != '0) && (!sel_valid || onu_issue);
+  // ONU pick. ONUs are taken in rising order and the open bits hold still while the walk runs, so
+  // the ONUs left are those open at or above next_onu.
+  logic [Groups*GroupW-1:0]             pick_vec;
+  logic [       Groups-1:0][GroupW-1:0] pick_groups;
+  logic [       Groups-1:0]             group_any;
+  logic [       Groups-1:0]             group_open;
+  logic [    GroupIdxW-1:0]             next_group;
+  logic [         LowW-1:0]             next_low;
+  logic [       GroupW-1:0]             here_bits;
+  logic [    GroupIdxW-1:0]             found_group;
+  logic [       GroupW-1:0]             found_bits;
+
+  assign pick_vec = (Groups * GroupW)'(fallback ? fixed_open_vec : open_vec);
+  assign pick_groups = pick_vec;
+  assign next_low = next_onu[LowW-1:0];
+
+  if (HighW > 0) begin : g_groups
+    assign next_group = next_onu[OnuIdxW-1:LowW];
+    assign found_onu  = {found_group, first_in_group(found_bits)};
+  end else begin : g_one_group
+    assign next_group = '0;
+    assign found_onu  = first_in_group(found_bits);
+  end
+
+  // The position's own group keeps the ONUs at or above it, later groups all of theirs
+  always_comb begin
+    here_bits = pick_groups[next_group];
+    for (int unsigned bit_index = 0; bit_index < GroupW; bit_index++) begin
+      if (LowW'(bit_index) < next_low) here_bits[bit_index] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      group_any[group] = (pick_groups[group] != '0);
+      if (GroupIdxW'(group) > next_group) begin
+        group_open[group] = group_any[group];
+      end else if (GroupIdxW'(group) == next_group) begin
+        group_open[group] = (here_bits != '0);
+      end else begin
+        group_open[group] = 1'b0;
+      end
+    end
+  end
+
+  assign found = picking && (group_open != '0);
+  assign found_group = first_group(group_open);
+  assign found_bits = (found_group == next_group) ? here_bits : pick_groups[found_group];
+  assign sel_load = run && found && (!sel_valid || onu_issue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remaining <= '0;
+      picking   <= 1'b0;
+      next_onu  <= '0;
       sel_valid <= 1'b0;
       sel_onu   <= '0;
     end else if (launch) begin
-      remaining <= launch_fallback ? fixed_open_vec : open_vec;
+      picking   <= 1'b1;
+      next_onu  <= '0;
       sel_valid <= 1'b0;
-    end else if (flush) begin
-      remaining <= '0;
+    end else if (flush || pack_done) begin
+      picking   <= 1'b0;
       sel_valid <= 1'b0;
     end else if (sel_load) begin
-      remaining <= remaining & ~pick_onehot;
+      picking   <= (found_onu != '1);
+      next_onu  <= found_onu + OnuIdxW'(1);
       sel_valid <= 1'b1;
-      sel_onu   <= encode(pick_onehot);
+      sel_onu   <= found_onu;
     end else if (onu_issue) begin
       sel_valid <= 1'b0;
     end
@@ -480,7 +536,7 @@ module olv_pk
   end
 
   // Done once every ONU is through and the last record has been taken
-  assign pack_done = run && !flush && (remaining == '0) && !sel_valid && !onu_busy &&
+  assign pack_done = run && !flush && !found && !sel_valid && !onu_busy &&
       (burst_count == '0) && !want_valid && (tc_pipe == '0) && (entry_count == '0) && !rec_valid;
 
   // Assertions
@@ -570,6 +626,13 @@ module olv_pk
       tc_valid && !tc_gnt && !flush |=> flush || (tc_valid && tc_req.slot == $past(
       tc_req.slot
   )));
+
+  olv_pk_pick_vec_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) picking && $past(
+      picking && !launch
+  ) |-> $stable(
+      pick_vec
+  ));
 
   olv_pk_done_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) pack_done |=> !pack_done);
