@@ -81,8 +81,8 @@ module olv_sweep
   localparam int unsigned JoinCountW = $clog2(JoinDepth + 1);
 
   // Older slots that can sit between a slot's ONU read and its charge step (the join queue less
-  // one, the join stage and the charge step), plus the list write still on its way
-  localparam int unsigned LinkHistory = JoinDepth + 2;
+  // one and the charge step), plus the list write still on its way
+  localparam int unsigned LinkHistory = JoinDepth + 1;
 
   typedef enum logic {
     SweepIdle,
@@ -185,9 +185,7 @@ module olv_sweep
 
   // Join stage
   join_t                         join_d;
-  join_t                         join_q;
   logic                          join_valid;
-  logic                          join_ready;
   logic         [   TcLanes-1:0] join_lanes;
   events_t                       join_events;
   logic                          charge_ready;
@@ -441,8 +439,9 @@ module olv_sweep
   assign onu_ready  = !onu_empty || onu_land;
   assign onu_join   = onu_empty ? onu_in : onu_head;
 
-  assign join_ready = !join_valid || charge_ready;
-  assign join_pop   = !join_empty && onu_ready && join_ready;
+  // The charge step takes a slot straight from the heads of the two queues
+  assign join_valid = !join_empty && onu_ready;
+  assign join_pop   = join_valid && charge_ready;
 
   // A slot cut at the end of the last surplus pass is served its deficit alone when round 1 comes
   // back to it
@@ -455,29 +454,13 @@ module olv_sweep
         (join_head.state.deficit != '0);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      join_valid <= 1'b0;
-    end else if (abandon) begin
-      join_valid <= 1'b0;
-    end else if (join_ready) begin
-      join_valid <= join_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (join_pop) begin
-      join_q <= join_d;
-    end
-  end
-
   always_comb begin
     join_lanes = '0;
-    join_lanes[LaneStat0+32'(stat_index)] = join_q.tc.rec_clear;
+    join_lanes[LaneStat0+32'(stat_index)] = join_d.tc.rec_clear;
     join_events = '0;
-    join_events.drop_unprov = join_q.tc.drop_unprov;
-    join_events.drop_not_report = join_q.tc.drop_not_report;
-    join_events.drop_late = join_q.tc.drop_late;
+    join_events.drop_unprov = join_d.tc.drop_unprov;
+    join_events.drop_not_report = join_d.tc.drop_not_report;
+    join_events.drop_late = join_d.tc.drop_late;
   end
 
   // Offer, room and lists
@@ -499,19 +482,19 @@ module olv_sweep
       .overhead      (overhead),
       .in_valid      (join_valid),
       .in_ready      (charge_ready),
-      .in_slot       (join_q.tc.slot),
-      .in_onu        (join_q.tc.conf.onu & OnuMask),
-      .in_eligible   (join_q.eligible),
-      .in_conf       (join_q.tc.conf),
-      .in_state      (join_q.tc.state),
-      .in_hint_valid (join_q.tc.hint_valid),
-      .in_hint_match (join_q.tc.hint_match),
-      .in_hint_words (join_q.tc.hint_words),
-      .in_onu_live   (join_q.onu.live),
-      .in_list       (join_q.onu.list),
+      .in_slot       (join_d.tc.slot),
+      .in_onu        (join_d.tc.conf.onu & OnuMask),
+      .in_eligible   (join_d.eligible),
+      .in_conf       (join_d.tc.conf),
+      .in_state      (join_d.tc.state),
+      .in_hint_valid (join_d.tc.hint_valid),
+      .in_hint_match (join_d.tc.hint_match),
+      .in_hint_words (join_d.tc.hint_words),
+      .in_onu_live   (join_d.onu.live),
+      .in_list       (join_d.onu.list),
       .in_lanes      (join_lanes),
       .in_events     (join_events),
-      .in_turn       (join_q.turn),
+      .in_turn       (join_d.turn),
       .wr_valid      (wr_valid),
       .wr_done       (write_fire),
       .wr_slot       (wr_slot),
@@ -541,7 +524,7 @@ module olv_sweep
 
   // The sweep is done once its last write has been granted
   assign drained = ((issue_left == '0) || stop) && (tc_outstanding == '0) &&
-      (onu_outstanding == '0) && join_empty && onu_empty && !join_valid && !charge_busy &&
+      (onu_outstanding == '0) && join_empty && onu_empty && !charge_busy &&
       !wr_valid && !link_valid;
 
   // Assertions
