@@ -187,11 +187,16 @@ module olv_cfg_cmd
     tc_conf_t conf;
   } tc_copy_t;
 
-  // ONU shadow copy and the list it shares a RAM word with
+  // Parts of the ONU entry that the commit sweep and ONU_SET write back as they read them
   typedef struct packed {
     onu_conf_t shadow;
     onu_list_t list;
   } onu_copy_t;
+
+  typedef struct packed {
+    onu_conf_t live;
+    onu_list_t list;
+  } onu_kept_t;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (32'(ptr) == Depth - 1) ? '0 : ptr + PtrW'(1);
@@ -269,6 +274,8 @@ module olv_cfg_cmd
   logic                                    eng_tc_write;
   logic                                    eng_onu_read;
   logic                                    eng_onu_write;
+  logic                                    onu_write_ok;
+  onu_kept_t                               onu_kept;
   logic                                    load_param;
   logic                                    load_overhead;
 
@@ -442,6 +449,11 @@ module olv_cfg_cmd
   conf_word_t read_live;
   // verilator lint_on UNUSEDSIGNAL
 
+  // ONU_SET rewrites the whole ONU entry, so it reads and writes it only outside the sweeps, whose
+  // list writes carry the rest of the entry as they read it. A drain waits for the engine, so no
+  // sweep starts between the read and the write.
+  assign onu_write_ok = !(phase inside {PhFixed, PhAssured, PhSurplus});
+
   // The head command stays in place until it finishes, so the engine reads it there
   assign active = head_cmd;
   assign start = (eng_state == EngIdle) && head_valid && !head_commit && init_done &&
@@ -474,8 +486,7 @@ module olv_cfg_cmd
           finish_result = ResultBadArg;
         end else begin
           case (active.op)
-            OpTcontSet, OpTcontDel, OpReadTcont, OpReadOnu: eng_next = EngRead;
-            OpOnuSet:                                       eng_next = EngWrite;
+            OpTcontSet, OpTcontDel, OpReadTcont, OpReadOnu, OpOnuSet: eng_next = EngRead;
             OpProfileSet: begin
               load_overhead = 1'b1;
               finish        = 1'b1;
@@ -484,14 +495,14 @@ module olv_cfg_cmd
               load_param = 1'b1;
               finish     = 1'b1;
             end
-            default:                                        finish = 1'b1;
+            default:                                                  finish = 1'b1;
           endcase
         end
       end
 
       EngRead: begin
-        if (active.op == OpReadOnu) begin
-          eng_onu_read = 1'b1;
+        if (active.op == OpReadOnu || active.op == OpOnuSet) begin
+          eng_onu_read = (active.op == OpReadOnu) || onu_write_ok;
           if (cmd_onu_gnt) eng_next = EngWait;
         end else begin
           eng_tc_read = 1'b1;
@@ -525,7 +536,8 @@ module olv_cfg_cmd
             finish        = 1'b1;
             finish_result = read_hit ? ResultOk : ResultNotFound;
           end
-          default: finish = 1'b1;
+          OpOnuSet: eng_next = EngWrite;
+          default:  finish = 1'b1;
         endcase
       end
 
@@ -549,9 +561,13 @@ module olv_cfg_cmd
     if (!rst_n) begin
       eng_state <= EngIdle;
       captured  <= '0;
+      onu_kept  <= '0;
     end else begin
       eng_state <= eng_next;
       if ((eng_state == EngWait) && cmd_tc_rvalid) captured <= tc_rdata.shadow;
+      if ((eng_state == EngWait) && cmd_onu_rvalid) begin
+        onu_kept <= '{live: onu_rdata.live, list: onu_rdata.list};
+      end
     end
   end
 
@@ -576,8 +592,10 @@ module olv_cfg_cmd
   always_comb begin
     cmd_onu_req = '0;
     cmd_onu_req.onu = arg_onu;
-    cmd_onu_req.lane_we[OnuLaneShadow] = eng_onu_write;
+    cmd_onu_req.lane_we = {OnuLanes{eng_onu_write}};
     cmd_onu_req.wdata.shadow = '{active: arg_onu_active, profile: arg_onu_profile};
+    cmd_onu_req.wdata.live = onu_kept.live;
+    cmd_onu_req.wdata.list = onu_kept.list;
   end
 
   // Results
@@ -625,7 +643,7 @@ module olv_cfg_cmd
       rd_data[7] <= limit_word(tc_rdata.live);
       rd_data[8] <= {tc_rdata.state.grant, tc_rdata.state.demand};
       rd_data[9] <= ApbDataW'(tc_rdata.state.deficit);
-    end else if ((eng_state == EngWait) && cmd_onu_rvalid) begin
+    end else if ((eng_state == EngWait) && cmd_onu_rvalid && (active.op == OpReadOnu)) begin
       rd_data[0] <= onu_word_t'{
           reserved_high: '0,
           live_profile: onu_rdata.live.profile,
@@ -776,8 +794,8 @@ module olv_cfg_cmd
     if (onu_init_write) begin
       csw_onu_req.lane_we = '1;
     end else if (onu_copy_write) begin
-      csw_onu_req.lane_we[OnuLaneLive] = 1'b1;
-      csw_onu_req.lane_we[OnuLaneList] = 1'b1;
+      csw_onu_req.lane_we = '1;
+      csw_onu_req.wdata.shadow = onu_copy.shadow;
       csw_onu_req.wdata.live = onu_copy.shadow;
       csw_onu_req.wdata.list = onu_copy.list;
     end
@@ -906,6 +924,9 @@ module olv_cfg_cmd
 
   olv_cfg_cmd_onu_rvalid_a :
   assert property (@(posedge clk) disable iff (!rst_n) csw_onu_rvalid |-> commit_active);
+
+  olv_cfg_cmd_onu_write_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_onu_write |-> onu_write_ok);
 
   olv_cfg_cmd_engine_rvalid_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,8 +4,8 @@
 // and one access per cycle. A write enables only the lanes set in lane_we, so a requester never
 // rewrites a lane it does not own; a request with no lane set reads the whole entry. The sr build
 // has no hint lanes and reads them as zero. There is no slot interlock: every lane has a single
-// writer per phase, which the assertions at the end check. The ONU live and list lanes share one
-// RAM, so a write of either carries both.
+// writer per phase, which the assertions at the end check. The three ONU lanes share one RAM word,
+// so every ONU write sets all three and passes along what it does not change.
 
 module olv_mem
   import olv_pkg::*;
@@ -145,7 +145,6 @@ module olv_mem
   logic                    onu_access;
   logic                    onu_access_read;
   onu_req_t                onu_sel;
-  logic     [OnuLanes-1:0] onu_lane_req;
   logic     [OnuAddrW-1:0] onu_addr;
 
   for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_read
@@ -168,47 +167,23 @@ module olv_mem
       .out_req  (onu_sel)
   );
 
-  assign onu_lane_req = {OnuLanes{onu_access}} & (onu_access_read ? '1 : onu_sel.lane_we);
   assign onu_addr = onu_sel.onu[OnuAddrW-1:0];
 
-  // ONU lanes
+  // The ONU entry is one word in a macro rather than three lanes, two of them small enough for
+  // flip-flops. Its writers keep to their phases: the configuration sweep, the sweep engine, and
+  // ONU_SET outside the sweeps; each reads the entry first and writes back what it leaves alone.
   olv_ram_sp #(
       .Depth(Config.num_onu),
-      .Width($bits(onu_conf_t))
-  ) u_onu_shadow (
+      .Width($bits(onu_entry_t))
+  ) u_onu_entry (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (onu_lane_req[OnuLaneShadow]),
-      .we   (onu_sel.lane_we[OnuLaneShadow]),
+      .req  (onu_access),
+      .we   (!onu_access_read),
       .addr (onu_addr),
-      .wdata(onu_sel.wdata.shadow),
-      .rdata(onu_rdata.shadow)
+      .wdata(onu_sel.wdata),
+      .rdata(onu_rdata)
   );
-
-  // The live lane rides in the list lane's macro rather than in flip-flops of its own. Its only
-  // writers (the configuration sweep and the sweep engine) never run in the same phase, and each
-  // writes back the other half as it read it.
-  localparam int unsigned OnuListW = $bits(onu_conf_t) + $bits(onu_list_t);
-
-  logic                onu_list_we;
-  logic [OnuListW-1:0] onu_list_rdata;
-
-  assign onu_list_we = onu_sel.lane_we[OnuLaneLive] || onu_sel.lane_we[OnuLaneList];
-
-  olv_ram_sp #(
-      .Depth(Config.num_onu),
-      .Width(OnuListW)
-  ) u_onu_list (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (onu_lane_req[OnuLaneLive] || onu_lane_req[OnuLaneList]),
-      .we   (onu_list_we),
-      .addr (onu_addr),
-      .wdata({onu_sel.wdata.live, onu_sel.wdata.list}),
-      .rdata(onu_list_rdata)
-  );
-
-  assign {onu_rdata.live, onu_rdata.list} = onu_list_rdata;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -289,10 +264,9 @@ module olv_mem
       {onu_valid[OnuReqCfgSweep], onu_valid[OnuReqSweep], onu_valid[OnuReqPack]}
   ));
 
-  olv_mem_onu_run_pair_a :
+  olv_mem_onu_whole_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      onu_access && !onu_access_read |->
-      onu_sel.lane_we[OnuLaneLive] == onu_sel.lane_we[OnuLaneList]);
+      onu_access && !onu_access_read |-> onu_sel.lane_we == '1);
 
   for (genvar index = 0; index < TcReqs; index++) begin : g_tc_check
     olv_mem_tc_slot_range_a :

@@ -105,13 +105,8 @@ module olv_sweep
   } landed_t;
 
   typedef struct packed {
-    onu_conf_t live;
-    onu_list_t list;
-  } onu_fetch_t;
-
-  typedef struct packed {
     landed_t    tc;
-    onu_fetch_t onu;
+    onu_entry_t onu;
     logic       eligible;
     logic       turn;
   } join_t;
@@ -174,9 +169,9 @@ module olv_sweep
   logic                          join_empty;
   logic                          join_full;
   logic         [JoinCountW-1:0] join_count;
-  onu_fetch_t                    onu_in;
-  onu_fetch_t                    onu_head;
-  onu_fetch_t                    onu_join;
+  onu_entry_t                    onu_in;
+  onu_entry_t                    onu_head;
+  onu_entry_t                    onu_join;
   logic                          onu_ready;
   logic                          onu_empty;
   logic                          onu_full;
@@ -198,6 +193,7 @@ module olv_sweep
   tc_state_t                     wr_state;
   logic                          link_valid;
   logic         [      OnuW-1:0] link_onu;
+  onu_conf_t                     link_shadow;
   onu_conf_t                     link_live;
   onu_list_t                     link_list;
 
@@ -389,11 +385,11 @@ module olv_sweep
   always_comb begin
     onu_req = '0;
     if (onu_write_want) begin
-      onu_req.lane_we[OnuLaneLive] = 1'b1;
-      onu_req.lane_we[OnuLaneList] = 1'b1;
-      onu_req.onu                  = link_onu;
-      onu_req.wdata.live           = link_live;
-      onu_req.wdata.list           = link_list;
+      onu_req.lane_we      = '1;
+      onu_req.onu          = link_onu;
+      onu_req.wdata.shadow = link_shadow;
+      onu_req.wdata.live   = link_live;
+      onu_req.wdata.list   = link_list;
     end else begin
       onu_req.onu = fetch_empty ? land_onu : fetch_head;
     end
@@ -417,11 +413,11 @@ module olv_sweep
     end
   end
 
-  assign onu_in = '{live: onu_rdata.live, list: onu_rdata.list};
+  assign onu_in = onu_rdata;
 
   olv_sweep_fifo #(
       .Depth (JoinDepth),
-      .data_t(onu_fetch_t)
+      .data_t(onu_entry_t)
   ) u_onu (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -490,6 +486,7 @@ module olv_sweep
       .in_hint_valid (join_d.tc.hint_valid),
       .in_hint_match (join_d.tc.hint_match),
       .in_hint_words (join_d.tc.hint_words),
+      .in_onu_shadow (join_d.onu.shadow),
       .in_onu_live   (join_d.onu.live),
       .in_list       (join_d.onu.list),
       .in_lanes      (join_lanes),
@@ -503,6 +500,7 @@ module olv_sweep
       .link_valid    (link_valid),
       .link_done     (onu_write_fire),
       .link_onu      (link_onu),
+      .link_shadow   (link_shadow),
       .link_live     (link_live),
       .link_list     (link_list),
       .ploam_onu     (ploam_onu),

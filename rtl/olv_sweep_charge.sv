@@ -40,6 +40,7 @@ module olv_sweep_charge
     input  logic                    in_hint_valid,
     input  logic                    in_hint_match,
     input  logic      [  WordW-1:0] in_hint_words,
+    input  onu_conf_t               in_onu_shadow,
     input  onu_conf_t               in_onu_live,
     input  onu_list_t               in_list,
     input  logic      [TcLanes-1:0] in_lanes,
@@ -55,6 +56,7 @@ module olv_sweep_charge
     output logic                    link_valid,
     input  logic                    link_done,
     output logic      [   OnuW-1:0] link_onu,
+    output onu_conf_t               link_shadow,
     output onu_conf_t               link_live,
     output onu_list_t               link_list,
 
@@ -88,6 +90,7 @@ module olv_sweep_charge
     logic [OnuW-1:0]    onu;
     tc_conf_t           conf;
     tc_state_t          state;
+    onu_conf_t          onu_shadow;
     onu_conf_t          onu_live;
     onu_list_t          list;
     logic               eligible;
@@ -119,6 +122,7 @@ module olv_sweep_charge
     logic [WordW-1:0]   data;
     logic               link;
     logic [SlotW-1:0]   next;
+    onu_conf_t          onu_shadow;
     onu_conf_t          onu_live;
     onu_list_t          list;
     logic [TcLanes-1:0] lanes;
@@ -249,16 +253,17 @@ module olv_sweep_charge
   assign burst_words = dbru_words + ExtrasW'(overhead[in_onu_live.profile]);
 
   always_comb begin
-    offer_d          = '0;
-    surplus_d        = '0;
-    offer_d.slot     = in_slot;
-    offer_d.onu      = in_onu;
-    offer_d.conf     = in_conf;
-    offer_d.onu_live = in_onu_live;
-    offer_d.list     = in_list;
-    offer_d.eligible = in_eligible;
-    offer_d.lanes    = in_lanes;
-    offer_d.events   = in_events;
+    offer_d            = '0;
+    surplus_d          = '0;
+    offer_d.slot       = in_slot;
+    offer_d.onu        = in_onu;
+    offer_d.conf       = in_conf;
+    offer_d.onu_shadow = in_onu_shadow;
+    offer_d.onu_live   = in_onu_live;
+    offer_d.list       = in_list;
+    offer_d.eligible   = in_eligible;
+    offer_d.lanes      = in_lanes;
+    offer_d.events     = in_events;
     case (mode)
       SweepFixed: begin
         offer_d.state   = fixed_state;
@@ -412,19 +417,20 @@ module olv_sweep_charge
   end
 
   always_comb begin
-    post_d          = '0;
-    post_d.slot     = offer_q.slot;
-    post_d.onu      = offer_q.onu;
-    post_d.conf     = offer_q.conf;
-    post_d.state    = offer_q.state;
-    post_d.eligible = offer_q.eligible;
-    post_d.alloc    = alloc;
-    post_d.data     = data;
-    post_d.link     = link;
-    post_d.onu_live = offer_q.onu_live;
-    post_d.list     = list_new;
-    post_d.lanes    = offer_q.lanes | (TcLanes'(1) << LaneState);
-    post_d.again    = surplus_grant.again;
+    post_d            = '0;
+    post_d.slot       = offer_q.slot;
+    post_d.onu        = offer_q.onu;
+    post_d.conf       = offer_q.conf;
+    post_d.state      = offer_q.state;
+    post_d.eligible   = offer_q.eligible;
+    post_d.alloc      = alloc;
+    post_d.data       = data;
+    post_d.link       = link;
+    post_d.onu_shadow = offer_q.onu_shadow;
+    post_d.onu_live   = offer_q.onu_live;
+    post_d.list       = list_new;
+    post_d.lanes      = offer_q.lanes | (TcLanes'(1) << LaneState);
+    post_d.again      = surplus_grant.again;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
     end
@@ -479,6 +485,7 @@ module olv_sweep_charge
   assign wr_state = state_new;
   assign link_valid = post_link;
   assign link_onu = post_q.onu;
+  assign link_shadow = post_q.onu_shadow;
   assign link_live = post_q.onu_live;
   assign link_list = post_q.list;
 

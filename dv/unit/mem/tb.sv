@@ -46,11 +46,11 @@ module tb;
       TcReqIntake: (TcLanes'(1) << LaneStat0) | (TcLanes'(1) << LaneStat1)
   };
 
-  // The live and list lanes share a RAM and are written together, so they have one owner here
+  // The ONU lanes share one RAM word and are written together, so they have one owner here
   localparam logic [OnuReqs-1:0][OnuLanes-1:0] OnuOwned = '{
-      OnuReqCmd: OnuLanes'(1) << OnuLaneShadow,
+      OnuReqCmd: '0,
       OnuReqPack: '0,
-      OnuReqSweep: (OnuLanes'(1) << OnuLaneLive) | (OnuLanes'(1) << OnuLaneList),
+      OnuReqSweep: '1,
       OnuReqCfgSweep: '0
   };
 
