@@ -404,7 +404,9 @@ module olv_sweep_charge
     endcase
   end
 
-  assign post_free = (!post_valid || wr_done) && (!post_link || link_done);
+  // A write-back leaves the stage in the cycle after its grants, which keeps the SRAM grants off
+  // the path into the queues upstream
+  assign post_free = !post_valid && !post_link;
   assign fire = charge_valid && post_free;
   assign link = alloc && offer_q.first;
 

@@ -1,4 +1,5 @@
-// Small flop FIFO between the sweep engine's SRAM accesses
+// Small flop FIFO between the sweep engine's SRAM accesses; entries shift towards the head, so the
+// head comes straight from a register
 
 module olv_sweep_fifo #(
     parameter  int unsigned Depth  = 2,
@@ -17,57 +18,34 @@ module olv_sweep_fifo #(
     output logic  [CountW-1:0] count
 );
 
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam logic [PtrW-1:0] LastPtr = PtrW'(Depth - 1);
+  data_t store[Depth];
 
-  data_t            store     [Depth];
-  logic  [PtrW-1:0] read_ptr;
-  logic  [PtrW-1:0] write_ptr;
-
-  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
-    return (ptr == LastPtr) ? '0 : ptr + PtrW'(1);
-  endfunction
-
-  // The pointer never passes the last entry; with a depth that is not a power of two a guard keeps
-  // the read inside the store all the same
-  if ((1 << PtrW) == Depth) begin : g_whole
-    assign head = store[read_ptr];
-  end else begin : g_guarded
-    assign head = (read_ptr <= LastPtr) ? store[read_ptr] : store[0];
-  end
-
+  assign head  = store[0];
   assign empty = (count == '0);
   assign full  = (count == CountW'(Depth));
 
-  // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_ptr  <= '0;
-      write_ptr <= '0;
-      count     <= '0;
+      count <= '0;
     end else if (clear) begin
-      read_ptr  <= '0;
-      write_ptr <= '0;
-      count     <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= next_ptr(write_ptr);
-      end
-      if (pop) begin
-        read_ptr <= next_ptr(read_ptr);
-      end
-      if (push && !pop) begin
-        count <= count + CountW'(1);
-      end else if (pop && !push) begin
-        count <= count - CountW'(1);
-      end
+      count <= '0;
+    end else if (push && !pop) begin
+      count <= count + CountW'(1);
+    end else if (pop && !push) begin
+      count <= count - CountW'(1);
     end
   end
 
-  // Data
+  // A push lands behind the entries that stay
   always_ff @(posedge clk) begin
-    if (push && !clear) begin
-      store[write_ptr] <= push_data;
+    if (!clear) begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (push && (CountW'(index) == count - CountW'(pop))) begin
+          store[index] <= push_data;
+        end else if (pop && (index + 1 < Depth)) begin
+          store[index] <= store[index+1];
+        end
+      end
     end
   end
 
