@@ -14,11 +14,33 @@ module olv_sp_grant
     output sp_grant_t                grant
 );
 
-  logic             fits;
-  logic [WordW-1:0] owed_cap;
-  logic [WordW-1:0] cut_size;
-  logic [WordW-1:0] size;
-  logic             exhausted;
+  typedef struct packed {
+    logic [DeficitW-1:0] deficit;
+    logic                again;
+  } outcome_t;
+
+  // Deficit left and whether the slot stays in the rounds, for a grant of the given size
+  function automatic outcome_t outcome(input logic [WordW-1:0] words);
+    logic exhausted;
+    exhausted = words == offer.rem_demand || words == offer.rem_max;
+    return
+    '{
+        deficit: exhausted ? '0 : offer.allowance - DeficitW'(words),
+        again: offer.rem_demand > words && offer.rem_max > words
+    }
+    ;
+  endfunction
+
+  logic                 fits;
+  logic     [WordW-1:0] owed_cap;
+  logic                 room_below_cap;
+  logic                 cut_ok;
+  logic     [WordW-1:0] size;
+  outcome_t             whole;
+  outcome_t             by_room;
+  outcome_t             by_cap;
+  outcome_t             none;
+  outcome_t             chosen;
 
   // Room check
   assign fits = room.avail >= offer.want;
@@ -27,20 +49,29 @@ module olv_sp_grant
   // serve less than the minimum grant. A cut grant is below the want and so below both
   // remainders, which leaves only the minimum grant to compare.
   assign owed_cap = (offer.want > min_grant) ? offer.want - min_grant : '0;
-  assign cut_size = (room.avail < owed_cap) ? room.avail : owed_cap;
+  assign room_below_cap = room.avail < owed_cap;
+  assign cut_ok = room_below_cap ? (room.avail >= min_grant) : (owed_cap >= min_grant);
+
+  // The outcome of each size is worked out apart and the room only picks one, so that no carry
+  // chain waits for the room compare
+  assign whole   = outcome(offer.want);
+  assign by_room = outcome(room.avail);
+  assign by_cap  = outcome(owed_cap);
+  assign none    = outcome('0);
 
   always_comb begin
-    size = '0;
+    size   = '0;
+    chosen = none;
     if (room.room_ok) begin
       if (fits) begin
-        size = offer.want;
-      end else if (cut_size >= min_grant) begin
-        size = cut_size;
+        size   = offer.want;
+        chosen = whole;
+      end else if (cut_ok) begin
+        size   = room_below_cap ? room.avail : owed_cap;
+        chosen = room_below_cap ? by_room : by_cap;
       end
     end
   end
-
-  assign exhausted = size == offer.rem_demand || size == offer.rem_max;
 
   always_comb begin
     grant = '0;
@@ -51,8 +82,8 @@ module olv_sp_grant
     end else if (offer.eligible) begin
       grant.alloc = size != '0;
       grant.data = size;
-      grant.deficit = exhausted ? '0 : offer.allowance - DeficitW'(size);
-      grant.again = offer.rem_demand > size && offer.rem_max > size;
+      grant.deficit = chosen.deficit;
+      grant.again = chosen.again;
       grant.cut = !(room.room_ok && fits);
     end
   end

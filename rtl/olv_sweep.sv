@@ -102,13 +102,13 @@ module olv_sweep
     logic             hint_valid;
     logic             hint_match;
     logic [WordW-1:0] hint_words;
+    logic             turn;
   } landed_t;
 
   typedef struct packed {
     landed_t    tc;
     onu_entry_t onu;
     logic       eligible;
-    logic       turn;
   } join_t;
 
   // Control
@@ -329,6 +329,12 @@ module olv_sweep
     land_in.hint_match = (hint_in.frame == map_tag) && tc_rdata.live.hint_en &&
         (hint_in.alloc_id == tc_rdata.live.alloc_id);
     land_in.hint_words = hint_in.words;
+
+    // A slot cut at the end of the last surplus pass is served its deficit alone when round 1
+    // comes back to it
+    land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == turn_slot) &&
+        (tc_rdata.state.deficit != '0);
+
     if (mode == SweepFixed) begin
       land_in.state           = demand_state;
       land_in.rec_clear       = rec_clear;
@@ -439,15 +445,11 @@ module olv_sweep
   assign join_valid = !join_empty && onu_ready;
   assign join_pop   = join_valid && charge_ready;
 
-  // A slot cut at the end of the last surplus pass is served its deficit alone when round 1 comes
-  // back to it
   always_comb begin
-    join_d = '0;
-    join_d.tc = join_head;
-    join_d.onu = onu_join;
+    join_d          = '0;
+    join_d.tc       = join_head;
+    join_d.onu      = onu_join;
     join_d.eligible = join_head.conf.valid && onu_join.live.active;
-    join_d.turn     = (mode == SweepSurplus) && turn_pending && (join_head.slot == turn_slot) &&
-        (join_head.state.deficit != '0);
   end
 
   always_comb begin
@@ -491,7 +493,7 @@ module olv_sweep
       .in_list       (join_d.onu.list),
       .in_lanes      (join_lanes),
       .in_events     (join_events),
-      .in_turn       (join_d.turn),
+      .in_turn       (join_d.tc.turn),
       .wr_valid      (wr_valid),
       .wr_done       (write_fire),
       .wr_slot       (wr_slot),
