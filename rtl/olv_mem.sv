@@ -170,8 +170,9 @@ module olv_mem
   assign onu_addr = onu_sel.onu[OnuAddrW-1:0];
 
   // The ONU entry is one word in a macro rather than three lanes, two of them small enough for
-  // flip-flops. Its writers keep to their phases: the configuration sweep, the sweep engine, and
-  // ONU_SET outside the sweeps; each reads the entry first and writes back what it leaves alone.
+  // flip-flops. Its writers keep to their phases (the configuration sweep, the sweep engine, and
+  // ONU_SET outside the sweeps), and apart from the fill after reset each one writes back the
+  // fields it leaves alone as it read them.
   olv_ram_sp #(
       .Depth(Config.num_onu),
       .Width($bits(onu_entry_t))
