@@ -106,17 +106,24 @@ frame's parity while the fixed sweep clears the other one. The hint port writes 
 two to four frames ahead while the assured sweep clears the lane of the next map. Commands write
 only shadow lanes, and the commit sweep runs only while the command queue is blocked behind its
 COMMIT. So no requester ever reads a value that another requester is about to overwrite, and the
-arbiter needs no slot interlock. The arbiter's assertions check this.
+arbiter needs no slot interlock. The assertions in ``olv_mem`` check this.
 
-The ONU SRAM holds the shadow and live ONU configuration and the per-map list heads. Whether an
+The ONU SRAM holds one 32-bit word per ONU in a single macro column: the shadow and live ONU
+configuration and the per-map list heads. Keeping the six configuration bits in flip-flops would
+have cost about 5,000 cells for two 768-bit arrays. Because the word has one write enable, every
+writer rewrites the fields it does not own with the values it read: the sweeps write the list
+heads, the commit sweep the live copy, and ONU_SET the shadow copy. ONU_SET therefore waits until
+the sweeps of the pass have ended, so that no sweep holds a stale copy of the word. Whether an
 ONU's burst is open in the map being built is a flip-flop vector, cleared at the start of every
 fixed sweep, and a second vector remembers which bursts opened in the fixed sweep. A list head is
 only read while its open bit is set, so no stale head survives from an earlier frame.
 
 Arbitration priority on the T-CONT SRAM is intake, hints, phase engine, commands. Intake and
 hints are single blind writes, so they never wait for more than a cycle and need no large
-buffer. Every RAM output is registered in the wrapper, so read data reaches logic two cycles
-after the access.
+buffer. The RAM wrapper registers each access for a cycle before it reaches the macros, because
+one address net drives up to 48 macro pins, and the macro's own output register gives the read
+data. So read data reaches logic two cycles after the access, valid in the cycle that rvalid
+marks.
 
 Sweep engine
 ------------
@@ -153,7 +160,8 @@ slot opened round 2 a larger share every frame. The measured deviation is in the
 Packer and emitter
 ------------------
 
-The packer finds the next open ONU with a priority encoder over the open vector, fetches its head
+The packer finds the next open ONU with a two-level search over the open vector from its current
+position (first the group of ONUs, then the ONU within it), fetches its head
 and profile, and walks its list at two cycles per record, because the next pointer comes from
 registered read data. It keeps the StartTime cursor. The emitter forwards the records with
 backpressure, counts them and closes the map. In the fallback phase the packer runs the same walk

@@ -307,8 +307,9 @@ commit phase, before any sweep of that pass.
   that was pushed before the strobe. A command pushed after that COMMIT waits until the commit
   phase has ended, so a write issued after ``commit()`` never goes live with it. Two COMMITs
   pushed in one frame both take effect at the next strobe.
-* Commands with no COMMIT ahead of them in the queue execute at once. They change shadow copies
-  only, which become live at a later commit.
+* Commands with no COMMIT ahead of them in the queue execute as soon as the tables are free for
+  them (an ONU_SET waits until the sweeps of the current pass have ended). They change shadow
+  copies only, which become live at a later commit.
 * The T-CONT table, the ONU table, the profile overheads and the scheduler parameters are all
   committed together.
 
