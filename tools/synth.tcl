@@ -48,6 +48,10 @@ set_thread_count $threads
 
 link_design $top
 read_sdc $sdc
+
+# Aim 3% inside the period: area recovery otherwise spends every spare picosecond, and the
+# estimate behind the reported slack differs from the optimizer's own by up to about 100 ps
+set_layout_estimate -figures {aim 0.97}
 synthesize
 
 write_netlist $out_dir/$top.v
