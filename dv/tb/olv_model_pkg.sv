@@ -155,6 +155,7 @@ package olv_model_pkg;
     int quiet_depth;
     int ploam_depth;
     int max_rounds;
+    int latest_rounds;
     bit co;
 
     // Shadow and live tables
@@ -1054,11 +1055,17 @@ package olv_model_pkg;
 
     // Surplus rounds
 
+    // Surplus rounds the latest pass ran
+    function int rounds_run();
+      return latest_rounds;
+    endfunction
+
     function void surplus_rounds();
       int min_grant = live_param.min_grant;
       int quantum;
       bit open_start;
       latest_quantum = 0;
+      latest_rounds  = 0;
       if (pass_shortfall || room == 0) return;
 
       // One quantum for every round of the pass, from the W of round 1
@@ -1073,6 +1080,7 @@ package olv_model_pkg;
         int start = resume;
         int next_weight_sum = 0;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
+        latest_rounds++;
         for (int visit = 0; visit < num_tcont; visit++) begin
           int slot = (start + visit) % num_tcont;
           bit cut;

@@ -53,13 +53,20 @@ endfunction
 
 // Every T-CONT backlogged, a commit pending at each measured strobe and the
 // densest intake: the map must end within 30,000 cycles
-task automatic test_worst_case();
+task automatic worst_case_run(string figure, int capped);
   int count = env.cfg.num_tcont;
   int highest = 0;
   int measured = 0;
   env.cfg.watchdog_cycles = 30 * longint'(env.cfg.frame_words);
   env.start();
   target_provision(count, 4, 8, 4, 8);
+
+  // Capped T-CONTs drop out after one surplus visit, so the rounds sweep on without filling
+  for (int alloc_id = 0; alloc_id < capped; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, 14,
+                  1 + alloc_id % 4);
+  end
+  if (capped > 0) env.commit();
   for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(6);
 
@@ -75,8 +82,8 @@ task automatic test_worst_case();
 
     // A commit waiting for the next strobe, with one real change
     env.wait_map_done();
-    env.tcont_set(frame, frame % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, WordMax,
-                  1 + (frame + 1) % 4);
+    env.tcont_set(frame, frame % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8,
+                  frame < capped ? 14 : WordMax, 1 + (frame + 1) % 4);
     env.commit();
     env.run_frames(1);
     target_dense_intake(count);
@@ -98,11 +105,23 @@ task automatic test_worst_case();
     measured++;
   end
 
-  $display("FIGURE worst_case: %0d cycles from the strobe to map_done, highest of %0d maps",
-           highest, measured);
+  $display("FIGURE %s: %0d cycles from the strobe to map_done, highest of %0d maps, rounds %0d",
+           figure, highest, measured, env.model.rounds_run());
   env.check(measured > 0, "no map of the worst case was measured");
   env.check(highest <= TargetMapCycles, $sformatf(
             "worst-case map took %0d cycles, target %0d", highest, TargetMapCycles));
+endtask
+
+// Every T-CONT backlogged, a commit pending at each measured strobe and the
+// densest intake: the map must end within 30,000 cycles
+task automatic test_worst_case();
+  worst_case_run("worst_case", 0);
+endtask
+
+// The same with all but 24 T-CONTs capped a few words above their guarantee, so that all four
+// surplus rounds sweep every slot
+task automatic test_worst_rounds();
+  worst_case_run("worst_rounds", env.cfg.num_tcont - 24);
 endtask
 
 // Overload with quiet windows: the grants fill the words left by overheads
@@ -354,6 +373,7 @@ task automatic run_target_test(string name, output bit matched);
   matched = 1;
   case (name)
     "worst_case": test_worst_case();
+    "worst_rounds": test_worst_rounds();
     "overload_fill": test_overload_fill();
     "guarantee_delay": test_guarantee_delay();
     "fairness64": test_fairness64();

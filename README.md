@@ -77,6 +77,7 @@ missed.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 10,310 cycles | `make test VARIANT=sr TEST=worst_case` |
+| The same with maxima that keep all four surplus rounds sweeping every slot | within 30,000 cycles | 17,503 cycles | `make test VARIANT=sr TEST=worst_rounds` |
 | Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 99.974% (lowest of 15 maps) | `make test VARIANT=sr TEST=overload_fill` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
 | Surplus of each T-CONT over 64 overloaded frames | within one quantum of its weighted share | 0.93 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
@@ -84,8 +85,7 @@ missed.
 | Standard cells, SRAM macros excluded | under 30,000 | sr 25,935, co 27,466 | `make synth` |
 | Worst setup slack at 311.04 MHz, ASAP7 slow corner | not negative | sr +127.0 ps, co +49.6 ps | `make synth` |
 
-The worst-case map completes early because under overload the first surplus round already fills
-the frame. A frame in which maxima stop the rounds from filling it takes up to four full surplus
-sweeps, about 8,000 more cycles by the budget in the architecture notes; that case was not
-measured at full size. The slack is the synthesis estimate before placement; the design has not
+Under plain overload the first surplus round already fills the frame, so the map is done early.
+The second row caps all but 24 T-CONTs just above their guarantee, so that four full surplus
+sweeps run, which is the longest pass the rules allow. The slack is the synthesis estimate before placement; the design has not
 been placed and routed yet.
