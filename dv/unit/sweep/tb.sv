@@ -1009,17 +1009,21 @@ module tb;
     end
   endtask
 
-  // One pass: fixed sweep, assured sweep and the surplus rounds, each checked in full
-  task automatic run_pass(input string name);
-    bit timed;
-    timed = (stall_percent == 0 && intake_percent == 0);
-
+  task automatic fixed_sweep(input string name, input bit timed);
     clear_seen();
     model_fixed();
     run_sweep({name, " fixed"}, SweepFixed, 0, 0, 0, timed);
     reach.shortfalls += wanted.shortfall;
     check_results({name, " fixed"}, 1'b0);
     check_image({name, " fixed"});
+  endtask
+
+  // One pass: fixed sweep, assured sweep and the surplus rounds, each checked in full
+  task automatic run_pass(input string name);
+    bit timed;
+    timed = (stall_percent == 0 && intake_percent == 0);
+
+    fixed_sweep(name, timed);
 
     clear_seen();
     model_assured();
@@ -1172,14 +1176,21 @@ module tb;
 
   // Abandon in mid-sweep: the engine must fall silent at once and never report done
   task automatic abandon_late(input string name);
-    int wait_cycles;
+    int          wait_cycles;
+    sweep_mode_e mode;
     new_pass(1'b0, 1'b0);
+    mode = chance(50) ? SweepFixed : SweepAssured;
+
+    // Run the fixed sweep before an assured one, as the sequencer does. Until a fixed sweep
+    // clears it, the open vector still marks the bursts of the last pass.
+    if (mode == SweepAssured) fixed_sweep(name, 1'b1);
+
     clear_seen();
     wait_cycles = pick(12, 2 * NumTcont);
     stall_percent = 20;
     intake_percent = 20;
     contend = 1'b1;
-    pulse_start(chance(50) ? SweepFixed : SweepAssured, 0, 0, 0);
+    pulse_start(mode, 0, 0, 0);
     repeat (wait_cycles) @(negedge clk);
     abandon = 1'b1;
     @(negedge clk);
