@@ -23,6 +23,8 @@ help:
 	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
 	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
+	@echo "make coverage line and branch coverage of rtl/ over $(REGRESS) into $(BUILD)/coverage/"
+	@echo "make formal  run every proof under dv/formal/ into $(BUILD)/formal/"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "STUBS=dir    take sources missing from rtl/ from dir (local placeholders, never in CI)"
 
@@ -47,5 +49,13 @@ lint: lists
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: coverage formal
+
+coverage:
+	@tools/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(REGRESS)
+
+formal:
+	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
 
 include tools/flow.mk
