@@ -186,4 +186,42 @@ interface olv_dba_if
   ))
   else $error("map_done or quiet response payload unknown");
 
+  // Test-plan cover points
+  covergroup record_cg @(posedge clk iff (rst_n && rec_valid && rec_ready));
+    dbru: coverpoint rec_dbru;
+    ploam: coverpoint rec_ploam {bins carried = {1'b1};}
+    profile: coverpoint rec_profile;
+    poll: coverpoint rec_grant {bins dbru_only = {16'd1}; bins data = {[16'd2 : $]};}
+  endgroup
+
+  covergroup map_cg @(posedge clk iff (rst_n && (map_done || map_abort)));
+    outcome: coverpoint {
+      map_done, map_status
+    } {
+      bins normal = {3'b101}; bins fallback = {3'b110}; bins aborted = {3'b001, 3'b010, 3'b000};
+    }
+    empty: coverpoint map_count {bins none = {0}; bins some = {[1 : $]};}
+  endgroup
+
+  covergroup request_cg @(posedge clk iff rst_n);
+    quiet: coverpoint qw_rsp_status iff (qw_rsp_valid) {
+      bins accepted = {2'd0}; bins too_late = {2'd1}; bins full = {2'd2}; bins malformed = {2'd3};
+    }
+    hint: coverpoint hint_offset iff (hint_valid && hint_ready) {
+      bins legal[] = {[3'd2 : 3'd4]}; bins rejected = {3'd0, 3'd1, [3'd5 : 3'd7]};
+    }
+    status: coverpoint {
+      st_crc_fail, st_dbru
+    } iff (st_valid) {
+      bins count_only = {2'b00}; bins report = {2'b01}; bins crc_fail = {2'b10, 2'b11};
+    }
+    apb_error: coverpoint pslverr iff (psel && penable && pready) {bins refused = {1'b1};}
+    interrupt: coverpoint irq {bins raised = {1'b1};}
+    stall: coverpoint rec_valid && !rec_ready {bins stalled = {1'b1};}
+  endgroup
+
+  record_cg record_cover = new();
+  map_cg map_cover = new();
+  request_cg request_cover = new();
+
 endinterface
