@@ -278,12 +278,17 @@ NR == 1 && /^# SystemC::Coverage-3$/ { next }
     key[part[1]] = part[2]
   }
   file = key["f"]
-  if (!(file in wanted)) next
-  if (key["page"] ~ /^v_user\//) {
-    id = key["f"] SUBSEP key["l"] SUBSEP key["n"] SUBSEP key["o"]
+
+  # Cover points and covergroup bins of the testbench as well, by group
+  if (key["page"] ~ /^v_(user|covergroup)\//) {
+    group = key["page"]
+    sub(/^v_[a-z]+\//, "", group)
+    id = group SUBSEP key["f"] SUBSEP key["l"] SUBSEP key["n"] SUBSEP key["h"] SUBSEP key["o"]
     if (!(id in user_count) || hits > user_count[id]) user_count[id] = hits
+    user_name[id] = ("bin" in key) ? key["h"] : key["f"] ":" key["l"]
     next
   }
+  if (!(file in wanted)) next
   if (key["page"] !~ /^v_(line|branch)\//) next
 
   # Every line of the span counts, at the best count of the points over it
@@ -327,8 +332,10 @@ END {
     if (branch_count[id] > 0) branches_hit[part[1]]++
   }
   for (id in user_count) {
-    users++
-    if (user_count[id] > 0) users_hit++
+    split(id, part, SUBSEP)
+    groups[part[1]]++
+    if (user_count[id] > 0) groups_hit[part[1]]++
+    else missed[user_name[id]] = 1
   }
 
   format = "%-26s %7s %7s %6s %9s %7s %6s\n"
@@ -357,7 +364,18 @@ END {
     print "A file shown with - has no procedural code for the simulator to count: continuous"
     print "assignments, instances and package functions carry no line points."
   }
-  printf "User cover points: %d of %d hit.\n", users_hit, users
+  print ""
+  print "functional coverage, not part of the target:"
+  fflush()
+  for (group in groups) {
+    printf "  %-24s %4d of %4d hit\n", group, groups_hit[group], groups[group] | "sort"
+    functional++
+  }
+  close("sort")
+  if (!functional) print "  no cover points or covergroups"
+  fflush()
+  for (name in missed) print "  missed " name | "sort"
+  close("sort")
   print ""
   print "excluded:"
   for (rule = 1; rule <= rules; rule++) {
