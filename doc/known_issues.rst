@@ -1,12 +1,25 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target or a feature not yet built, with its reason.
+Each line is a failing test, a missed or unmeasured target, or a step not built yet, with its
+reason. Every test in the regression list passes at the time of writing, so no test is listed.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Reason
-   * - ``make coverage``, ``make formal`` and ``make mutants`` are not CI targets yet
-     - They join CI once every unit runs at the top level and is tested there.
+   * - Place and route, equivalence of the routed netlist and a gate-level test are not scripted
+     - They belong to a release. The timing figures in the README are the synthesis estimate
+       before placement, with a margin of 49.6 ps in the co build.
+   * - The packer's invariants are proved to depth 24 only
+     - An unbounded proof by PDR did not converge within an hour at 4 T-CONTs and 2 ONUs. Depth 24
+       covers the longest walk of that size with six cycles of stall or restart.
+   * - Only the packer has a formal proof
+     - The other units are covered by simulation, unit testbenches and assertions.
+   * - After a pass abandoned by an early strobe the testbench checks the invariants only
+     - The specification leaves the state of slots that the abandoned sweeps did not reach to
+       timing, and some of it (ages, fractions) cannot be read back, so the model cannot follow.
+   * - A quiet window held while ``fs_frame`` skips numbers ages by one frame per strobe
+     - The specification describes contiguous frame numbers only. The reference model drops a
+       window whose frames have passed at once, so the two could differ after a skip.
