@@ -6,13 +6,20 @@
 #
 # A fault is killed when its test fails in the copy: a check, an assertion or the testbench's
 # cycle watchdog. A copy that does not build, a wall-clock time-out or a line that is gone from
-# the file is reported as such and is never a kill.
+# the file is reported as such and is never a kill. Only a gone line leaves the run passing,
+# because its row is due to be dropped from the table.
+#
+# A row with a job in equivalent/ (ID.eqy or ID.sby) is not simulated. The job compares the
+# original sources (gold/) with the faulty copy (gate/), and the row counts as equivalent only
+# when the proof passes; a failed, undecided or timed-out proof leaves it survived.
 set -uo pipefail
 top=$(git rev-parse --show-toplevel)
 cd "$top"
 table=dv/mutants/table.tsv
 work=${MUTANT_BUILD:-build/mutants}
 waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants/equivalent
+proof_limit=${PROOF_TIMEOUT:-3600}
 mkdir -p "$work"
 
 wanted=" $* "
@@ -30,13 +37,54 @@ while IFS=$'\t' read -r id file line kind old new test; do
   rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done < "$table"
 
+prove_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 job=$6 copy=$7 log=$8
+  mkdir -p "$copy/gold"
+  git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy/gold"
+  cp -a "$copy/gold" "$copy/gate"
+  if ! python3 dv/mutants/apply.py "$copy/gate/$file" "$line" "$old" "$new" > "$log" 2>&1; then
+    echo "GONE" > "$work/$id.result"
+    return
+  fi
+  cp "$proofs"/*.v "$proofs"/*.sv "$job" "$copy/"
+  local passed=0
+  case $job in
+    *.eqy)
+      (cd "$copy" && timeout "$proof_limit" eqy -f -j 1 -d proof "$id.eqy" > "../$id.run" 2>&1) &&
+        [ -f "$copy/proof/PASS" ] && passed=1
+      ;;
+    *.sby)
+      # Every task of the job must pass
+      if (cd "$copy" && timeout "$proof_limit" sby -f --prefix proof "$id.sby" > "../$id.run" 2>&1); then
+        local status tasks=0 failed=0
+        for status in "$copy"/proof/status "$copy"/proof_*/status; do
+          [ -f "$status" ] || continue
+          tasks=$((tasks + 1))
+          grep -q '^PASS' "$status" || failed=1
+        done
+        [ $tasks -gt 0 ] && [ $failed -eq 0 ] && passed=1
+      fi
+      ;;
+  esac
+  if [ $passed -eq 1 ]; then
+    echo "EQUIVALENT" > "$work/$id.result"
+  else
+    echo "SURVIVED" > "$work/$id.result"
+  fi
+}
+
 run_row() {
-  local id file line old new test copy log
+  local id file line old new test copy log job
   IFS=$'\t' read -r id file line old new test <<< "$1"
   copy=$work/$id
   log=$work/$id.log
   rm -rf "$copy"
   mkdir -p "$copy"
+  job=$(ls "$proofs/$id".eqy "$proofs/$id".sby 2> /dev/null | head -1)
+  if [ -n "$job" ]; then
+    prove_row "$id" "$file" "$line" "$old" "$new" "$job" "$copy" "$log"
+    return
+  fi
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy"
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" > "$log" 2>&1; then
     echo "GONE" > "$work/$id.result"
@@ -67,7 +115,10 @@ done
 wait
 
 killed=0
+equivalent=0
+waived=0
 survived=0
+gone=0
 other=0
 for row in "${rows[@]}"; do
   id=${row%%$'\t'*}
@@ -78,10 +129,13 @@ for row in "${rows[@]}"; do
   printf '%-4s %s\n' "$id" "$result"
   case $result in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT) equivalent=$((equivalent + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
-    WAIVED) ;;
+    WAIVED) waived=$((waived + 1)) ;;
+    GONE) gone=$((gone + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $other not run"
+echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $survived survived," \
+  "$gone gone, $other not run"
 [ ${#rows[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $other -eq 0 ]
