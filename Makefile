@@ -23,6 +23,7 @@ help:
 	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
 	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
+	@echo "make mutants apply the planted faults of dv/mutants/table.tsv and run their tests or proofs"
 	@echo "make coverage line and branch coverage of rtl/ over $(REGRESS) into $(BUILD)/coverage/"
 	@echo "make formal  run every proof under dv/formal/ into $(BUILD)/formal/"
 	@echo "make clean   remove $(BUILD)/"
@@ -57,5 +58,11 @@ coverage:
 
 formal:
 	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
+
+.PHONY: mutants
+
+# UNITS="olv_rpt olv_pk" keeps the faults of those units only
+mutants:
+	@JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants UNITS='$(UNITS)' bash dv/mutants/run.sh
 
 include tools/flow.mk
