@@ -17,7 +17,8 @@ else
   : > build/mutants/taken.tsv
 fi
 last_id() { grep -v '^#' "$table" | cut -f1 | sed 's/^M//' | sort -n | tail -1; }
-next=$(( 10#$(last_id || echo 0) + 1 ))
+top_id=$(last_id)
+next=$(( 10#${top_id:-0} + 1 ))
 for kind in control data; do
   awk -F'\t' -v kind="$kind" '$3 == kind' build/mutants/candidates.tsv \
     | grep -v -F -f <(awk -F'\t' '{print $1"\t"$2"\t"}' build/mutants/taken.tsv) \
@@ -26,6 +27,7 @@ for kind in control data; do
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$file" "$line" "$kind" "$old" "$new" >> "$table"
         next=$((next + 1))
       done
-  next=$(( 10#$(last_id) + 1 ))
+  top_id=$(last_id)
+  next=$(( 10#${top_id:-0} + 1 ))
 done
 echo "table: $table ($(grep -vc '^#' "$table") rows)"
