@@ -65,8 +65,13 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
 
-CI runs `make lint`, `make test` and `make elab` through `.ci/run`. The tools behind these targets
-and their versions are listed in [tools/README.rst](tools/README.rst).
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
+| `make formal` | the bounded proofs under `dv/formal/` |
+| `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
+
+CI runs `make lint`, `make test`, `make elab`, `make mutants` and `make formal` through
+`.ci/run`. The tools behind these targets and their versions are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -84,6 +89,8 @@ missed.
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
 | Standard cells, SRAM macros excluded | under 30,000 | sr 25,935, co 27,466 | `make synth` |
 | Worst setup slack at 311.04 MHz, ASAP7 slow corner | not negative | sr +127.0 ps, co +49.6 ps | `make synth` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.5% branches, one unit test timed out | `make coverage` |
+| Planted faults | each killed or proved equivalent | 22 killed, 8 proved equivalent, none waived | `make mutants` |
 
 Under plain overload the first surplus round already fills the frame, so the map is done early.
 The second row caps all but 24 T-CONTs just above their guarantee, so that four full surplus
