@@ -64,7 +64,6 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
-
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
 | `make formal` | the bounded proofs under `dv/formal/` |
 | `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
