@@ -54,7 +54,7 @@ clean:
 .PHONY: coverage formal
 
 coverage:
-	@tools/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(REGRESS)
+	@scripts/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(REGRESS)
 
 formal:
 	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
