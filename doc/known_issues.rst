@@ -25,9 +25,10 @@ reason. Every test in the regression list passes at the time of writing, so no t
        window whose frames have passed at once, so the two could differ after a skip.
    * - ``make coverage`` is not part of CI yet, and it fails today
      - Line and branch coverage of the RTL is 99.6% and 98.5% (target 90%), and every cover point
-       of the test plan is hit, but the intake unit test takes more than ten minutes under
-       Verilator on seed 3, so the run counts it as failed and takes over 15 minutes in all. The
-       regression subset for coverage still has to be chosen.
+       of the test plan is hit, but the intake unit test hangs under Verilator on seed 3 (it
+       passes in the simulator used by ``make test``), so the run counts it as failed after ten
+       minutes. The likely cause is the testbench's flush step, which waits for a hint to be taken
+       while its hold flag can still be set from the last traffic cycle.
    * - Two planted faults (M12, M13) now apply to another line with the same text
      - Edits after the draw moved the drawn line, and the script picks the nearest line with the
        same text. Both faults are proved equivalent where they now land; the drawn lines were not
