@@ -88,6 +88,8 @@ module tb;
   `include "tests_directed.svh"
   `include "tests_targets.svh"
   `include "tests_review.svh"
+  `include "tests_meet.svh"
+  `include "tests_stress.svh"
 
   initial begin
     string name;
@@ -103,6 +105,8 @@ module tb;
     run_directed_test(name, matched);
     if (!matched) run_target_test(name, matched);
     if (!matched) run_review_test(name, matched);
+    if (!matched) run_meet_test(name, matched);
+    if (!matched) run_stress_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
