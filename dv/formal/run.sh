@@ -49,21 +49,24 @@ done
 run_job() {
   local index=$1 file=$2 task=$3
   local name=${file%.sby} dir=$root/$(dirname "$file") workdir status mode depth detail seconds
-  local prefix=$build/$name
+  local prefix=$build/$name log=
   mkdir -p "$(dirname "$prefix")"
   if [ "$task" = "!" ]; then
     status=ERROR
     detail="tasks could not be read"
     task=-
   else
+    # Each job gets its own work folder and status database: tasks that share a prefix also
+    # share one database, and concurrent tasks can then fail on its lock
     if [ "$task" = - ]; then
       workdir=$prefix
-      (cd "$dir" && timeout "$limit" sby -f --prefix "$prefix" "$(basename "$file")") \
-        > "$prefix.log" 2>&1
+      log=$prefix.log
+      (cd "$dir" && timeout "$limit" sby -f -d "$workdir" "$(basename "$file")") > "$log" 2>&1
     else
       workdir=${prefix}_$task
-      (cd "$dir" && timeout "$limit" sby -f --prefix "$prefix" "$(basename "$file")" "$task") \
-        > "${prefix}_$task.log" 2>&1
+      log=${prefix}_$task.log
+      (cd "$dir" && timeout "$limit" sby -f -d "$workdir" "$(basename "$file")" "$task") \
+        > "$log" 2>&1
     fi
     local rc=$?
     if [ $rc -eq 124 ]; then
@@ -88,6 +91,9 @@ run_job() {
   fi
   echo "$status" > "$build/results/$index"
   printf '%-8s %-24s %-12s %s\n' "$status" "$file" "$task" "$detail"
+  if [ "$status" != PASS ] && [ -n "$log" ] && [ -f "$log" ]; then
+    tail -n 20 "$log" | sed 's/^/    /'
+  fi
 }
 
 index=0
