@@ -196,6 +196,25 @@ module olv_cfg
   assign counter_hit = word_aligned && (paddr[ApbAddrW-1:6] == AddrCounter0[ApbAddrW-1:6]) &&
       (32'(word_index) < NumCounters);
 
+  // Word selects that read zero past the last entry, so that an index beyond the array never
+  // leaves its value to the synthesis tool
+  logic [ApbDataW-1:0] rd_word;
+  logic [   WordW-1:0] counter_word;
+
+  always_comb begin
+    rd_word = '0;
+    for (int unsigned entry = 0; entry < RdWords; entry++) begin
+      if (32'(word_index) == entry) rd_word = rd_data[entry];
+    end
+  end
+
+  always_comb begin
+    counter_word = '0;
+    for (int unsigned entry = 0; entry < NumCounters; entry++) begin
+      if (32'(word_index) == entry) counter_word = counter[entry];
+    end
+  end
+
   always_comb begin
     hit = 1'b1;
     read_value = '0;
@@ -228,9 +247,9 @@ module olv_cfg
       AddrLiveDeadline: read_value = ApbDataW'(sched.deadline);
       default: begin
         if (arg_hit) read_value = cmd_arg[paddr[3:2]];
-        else if (rd_hit) read_value = rd_data[word_index];
+        else if (rd_hit) read_value = rd_word;
         else if (overhead_hit) read_value = ApbDataW'(overhead[paddr[3:2]]);
-        else if (counter_hit) read_value = ApbDataW'(counter[word_index]);
+        else if (counter_hit) read_value = ApbDataW'(counter_word);
         else hit = 1'b0;
       end
     endcase

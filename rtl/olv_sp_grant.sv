@@ -20,13 +20,15 @@ module olv_sp_grant
   } outcome_t;
 
   // Deficit left and whether the slot stays in the rounds, for a grant of the given size
-  function automatic outcome_t outcome(input logic [WordW-1:0] words);
+  function automatic outcome_t outcome(
+      input logic [DeficitW-1:0] allowance, input logic [WordW-1:0] rem_demand,
+      input logic [WordW-1:0] rem_max, input logic [WordW-1:0] words);
     logic exhausted;
-    exhausted = words == offer.rem_demand || words == offer.rem_max;
+    exhausted = words == rem_demand || words == rem_max;
     return
     '{
-        deficit: exhausted ? '0 : offer.allowance - DeficitW'(words),
-        again: offer.rem_demand > words && offer.rem_max > words
+        deficit: exhausted ? '0 : allowance - DeficitW'(words),
+        again: rem_demand > words && rem_max > words
     }
     ;
   endfunction
@@ -54,10 +56,10 @@ module olv_sp_grant
 
   // The outcome of each size is worked out apart and the room only picks one, so that no carry
   // chain waits for the room compare
-  assign whole   = outcome(offer.want);
-  assign by_room = outcome(room.avail);
-  assign by_cap  = outcome(owed_cap);
-  assign none    = outcome('0);
+  assign whole   = outcome(offer.allowance, offer.rem_demand, offer.rem_max, offer.want);
+  assign by_room = outcome(offer.allowance, offer.rem_demand, offer.rem_max, room.avail);
+  assign by_cap  = outcome(offer.allowance, offer.rem_demand, offer.rem_max, owed_cap);
+  assign none    = outcome(offer.allowance, offer.rem_demand, offer.rem_max, '0);
 
   always_comb begin
     size   = '0;
