@@ -11,6 +11,7 @@ module tb;
   localparam int unsigned DemandCases = 40000;
   localparam int unsigned TrafficCycles = 200000;
   localparam int unsigned QuietHintCycles = 5000;
+  localparam int unsigned FlushCycles = 50;
   localparam int unsigned WordMax = (1 << WordW) - 1;
   localparam int unsigned ConfW = $bits(tc_conf_t);
   localparam int unsigned StateW = $bits(tc_state_t);
@@ -753,12 +754,21 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // Release the held grants before waiting on the offered hint. A hint port whose queue is full
+  // behind a held grant keeps hint_ready low, and the hint must stay offered until it is taken.
   task automatic flush();
+    int unsigned waited;
     st_valid = 1'b0;
-    while (hint_valid && !hint_taken) @(negedge clk);
-    hint_valid = 1'b0;
     withhold_stat = 1'b0;
     withhold_hint = 1'b0;
+
+    waited = 0;
+    while (hint_valid && !hint_taken && waited < FlushCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!hint_valid || hint_taken, "offered hint not taken once the grants were released");
+    hint_valid = 1'b0;
     repeat (10) @(negedge clk);
     check(stat_expected.size() == 0 && hint_expected.size() == 0, "writes left outstanding");
   endtask
