@@ -1,8 +1,8 @@
 # gatesyn script: one build of the design for ASAP7 at the slow corner, macros as black boxes
 #
-# gatesyn tools/synth.tcl TOP LIST SDC OUT_DIR LIB_DIR MACROS DEFINES THREADS
+# gatesyn tools/synth.tcl TOP LIST SDC OUT_DIR LIB_DIR MACROS DEFINES THREADS [STAGES_DIR]
 
-lassign $argv top list sdc out_dir lib_dir macros defines threads
+lassign $argv top list sdc out_dir lib_dir macros defines threads stages_dir
 
 # Standard cells first, since the first library sets the units
 set std_libs {
@@ -52,7 +52,12 @@ read_sdc $sdc
 # Aim 3% inside the period: area recovery otherwise spends every spare picosecond, and the
 # estimate behind the reported slack differs from the optimizer's own by up to about 100 ps
 set_layout_estimate -figures {aim 0.97}
-synthesize
+if {$stages_dir eq ""} {
+  synthesize
+} else {
+  # Inner stages guide the equivalence proof and leave the netlist as it is
+  synthesize -stages $stages_dir
+}
 
 write_netlist $out_dir/$top.v
 report_cell_usage
