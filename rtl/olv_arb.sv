@@ -80,7 +80,18 @@ module olv_arb
     assert property (@(posedge clk) disable iff (!rst_n) rvalid[index] |-> $past(
         gnt[index] && read[index], ReadLatency
     ));
+
+    olv_arb_read_return_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt[index] && read[index] |-> ##ReadLatency rvalid[index]);
+
+    olv_arb_winner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt[index] |-> out_req === req[index] && out_read == read[index]);
   end
+
+  olv_arb_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (gnt != '0));
 `endif
 
 endmodule

@@ -935,6 +935,56 @@ module olv_cfg_cmd
   olv_cfg_cmd_tc_done_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_end |-> tc_in_flight == '0 && onu_in_flight == '0);
+
+  // Reference queue of the commands taken, oldest first
+  cmd_t                   model_queue [Depth];
+  logic        [PtrW-1:0] model_read;
+  logic        [PtrW-1:0] model_put;
+  int unsigned            model_count;
+  logic                   model_ok;
+  logic                   model_take;
+
+  assign model_ok = (push_op >= OpW'(OpTcontSet)) && (push_op <= OpW'(OpReadOnu)) &&
+      (model_count < Depth);
+  assign model_take = push_valid && model_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_read  <= '0;
+      model_put   <= '0;
+      model_count <= 0;
+    end else begin
+      if (pop) model_read <= next_ptr(model_read);
+      if (model_take) model_put <= next_ptr(model_put);
+      model_count <= model_count + 32'(model_take) - 32'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (model_take) begin
+      model_queue[model_put] <= '{
+          op: op_e'(push_op),
+          arg0: push_args[0][Arg0W-1:0],
+          arg1: push_args[1],
+          arg2: push_args[2][RateW-1:0],
+          arg3: push_args[3][RateW-1:0]
+      };
+    end
+  end
+
+  olv_cfg_cmd_push_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ok == model_ok);
+
+  olv_cfg_cmd_entries_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_count) + 32'(push_q) == model_count);
+
+  olv_cfg_cmd_pop_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> model_count != 0);
+
+  olv_cfg_cmd_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_count != 0 |-> head_cmd == model_queue[model_read]);
 `endif
 
 endmodule

@@ -273,13 +273,31 @@ module olv_mem
     olv_mem_tc_slot_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         tc_valid[index] |-> 32'(tc_req[index].slot) < Config.num_tcont);
+
+    // The winner's address, lanes and data reach the lanes
+    olv_mem_tc_winner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tc_gnt[index] |-> tc_addr == tc_req[index].slot[TcAddrW-1:0] &&
+        tc_lane_req == (tc_read[index] ? '1 : tc_req[index].lane_we) &&
+        tc_sel.wdata === tc_req[index].wdata);
   end
 
   for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_check
     olv_mem_onu_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         onu_valid[index] |-> 32'(onu_req[index].onu) < Config.num_onu);
+
+    olv_mem_onu_winner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        onu_gnt[index] |-> onu_addr == onu_req[index].onu[OnuAddrW-1:0] &&
+        onu_access_read == onu_read[index] && onu_sel.wdata === onu_req[index].wdata);
   end
+
+  olv_mem_tc_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_access == (tc_valid != '0));
+
+  olv_mem_onu_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) onu_access == (onu_valid != '0));
 
   // A lane of a slot written by two requesters this close together means two owners
   for (genvar age = 0; age < Window; age++) begin : g_owner_check

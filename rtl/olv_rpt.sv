@@ -178,6 +178,111 @@ module olv_rpt
   olv_rpt_request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       prev_waiting |-> tc_valid && tc_req == prev_req);
+
+  // Reference model: the records accepted and not yet written, oldest first
+  localparam int unsigned ModelDepth = Depth + 1;
+  localparam int unsigned ModelPtrW = $clog2(ModelDepth);
+
+  logic                        model_arrived;
+  status_t                     model_status;
+  logic                        model_accept;
+  logic                        model_write;
+  entry_t                      model_incoming;
+  entry_t                      model_ring     [ModelDepth];
+  entry_t                      model_head;
+  logic        [ModelPtrW-1:0] model_read;
+  logic        [ModelPtrW-1:0] model_put;
+  logic                        model_push;
+  logic                        model_pop;
+  int unsigned                 model_count;
+  int unsigned                 model_old;
+  logic                        model_parity;
+  logic        [    WordW-1:0] model_bufocc;
+  events_t                     model_events;
+
+  function automatic logic [ModelPtrW-1:0] model_next(input logic [ModelPtrW-1:0] ptr);
+    return (32'(ptr) == ModelDepth - 1) ? '0 : ptr + ModelPtrW'(1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_arrived <= 1'b0;
+    end else begin
+      model_arrived <= st_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_valid) model_status <= status;
+  end
+
+  assign model_accept = model_arrived && intake_en;
+  assign model_bufocc = (32'(model_status.bufocc) > 32'hffff) ? '1 : WordW'(model_status.bufocc);
+  assign model_write = tc_valid && tc_gnt;
+  assign model_incoming = '{
+          parity: frame_parity,
+          slot: SlotW'(32'(model_status.alloc_id) % Config.num_tcont),
+          rec: '{
+              valid: 1'b1,
+              alloc_id: model_status.alloc_id,
+              frame: model_status.frame[TagW-1:0],
+              dbru: model_status.dbru && !model_status.crc_fail,
+              bufocc: model_bufocc,
+              words: model_status.words
+          }
+      };
+  assign model_head = (model_count == 0) ? model_incoming : model_ring[model_read];
+  assign model_push = model_accept && !(model_write && model_count == 0);
+  assign model_pop = model_write && model_count != 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_read   <= '0;
+      model_put    <= '0;
+      model_count  <= 0;
+      model_old    <= 0;
+      model_parity <= 1'b0;
+    end else begin
+      if (model_pop) model_read <= model_next(model_read);
+      if (model_push) model_put <= model_next(model_put);
+      model_count  <= model_count + 32'(model_push) - 32'(model_pop);
+      model_parity <= frame_parity;
+      // Records waiting at a parity change are old, and they are written first
+      if (frame_parity != model_parity) begin
+        model_old <= model_count - 32'(model_pop);
+      end else begin
+        model_old <= model_old - 32'(model_write && model_old != 0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (model_push) model_ring[model_put] <= model_incoming;
+  end
+
+  olv_rpt_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_valid == (model_count != 0 || model_accept));
+
+  olv_rpt_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) model_count <= Depth);
+
+  olv_rpt_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_write |-> tc_req.slot == model_head.slot &&
+      tc_req.lane_we == (TcLanes'(1) << (LaneStat0 + 32'(model_head.parity))) &&
+      tc_req.wdata.stat[model_head.parity] == model_head.rec);
+
+  olv_rpt_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n) drained == (model_old == 0));
+
+  always_comb begin
+    model_events          = '0;
+    model_events.drop_crc = model_accept && model_status.crc_fail;
+  end
+
+  olv_rpt_drop_crc_a :
+  assert property (@(posedge clk) disable iff (!rst_n) events == model_events);
 `endif
 
 endmodule

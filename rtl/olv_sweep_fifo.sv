@@ -56,6 +56,48 @@ module olv_sweep_fifo #(
 
   olv_sweep_fifo_no_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty && !clear));
+
+  // Reference ring of the same depth
+  localparam int unsigned RingW = (Depth > 1) ? $clog2(Depth) : 1;
+
+  data_t             ring       [Depth];
+  logic  [RingW-1:0] ring_read;
+  logic  [RingW-1:0] ring_write;
+  logic  [     31:0] ring_count;
+
+  function automatic logic [RingW-1:0] ring_next(input logic [RingW-1:0] ptr);
+    return (32'(ptr) == Depth - 1) ? '0 : ptr + RingW'(1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_read  <= '0;
+      ring_write <= '0;
+      ring_count <= '0;
+    end else if (clear) begin
+      ring_read  <= '0;
+      ring_write <= '0;
+      ring_count <= '0;
+    end else begin
+      if (pop) ring_read <= ring_next(ring_read);
+      if (push) ring_write <= ring_next(ring_write);
+      ring_count <= ring_count + 32'(push) - 32'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear && push) ring[ring_write] <= push_data;
+  end
+
+  olv_sweep_fifo_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == ring_count);
+
+  olv_sweep_fifo_flags_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      empty == (ring_count == 0) && full == (ring_count == Depth));
+
+  olv_sweep_fifo_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> head === ring[ring_read]);
 `endif
 
 endmodule
