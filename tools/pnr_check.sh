@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Pass or fail of a laypnr run under the flow: routed nets, router DRC count, slack at each corner
+# Pass or fail of a laypnr run under the flow: routed nets, router DRC count, supply nets, slack
 #
 # tools/pnr_check.sh WORK_DIR [SDC]
 
@@ -72,6 +72,16 @@ if need_file "$summary"; then
         fi ;;
       unrouted\ *)
         fail "$line" ;;
+      grid\ *)
+        read -r _ net _ connected <<< "$line"
+        if [[ $connected == 1 ]]; then
+          echo "pnr check: supply net $net connected"
+          seen[grid.$net]=1
+        elif [[ $connected == 0 ]]; then
+          fail "supply net $net has unconnected shapes"
+        else
+          fail "unparsed line: $line"
+        fi ;;
       die\ *|cells\ *|utilization\ *)
         echo "pnr check: $line" ;;
       period\ *)
@@ -98,7 +108,7 @@ if need_file "$summary"; then
   done < "$summary"
 fi
 
-for key in netlist nets period WC.setup WC.hold BC.setup BC.hold; do
+for key in netlist nets grid.VDD grid.VSS period WC.setup WC.hold BC.setup BC.hold; do
   [[ -n ${seen[$key]:-} ]] || fail "no passing '$key' result in $summary"
 done
 
