@@ -38,6 +38,14 @@ foreach name [lrange $unrouted 0 19] {
   puts $summary "unrouted $name"
 }
 
+# Supply nets joined from every shape to the pins
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net -error_file $reports/pnr_grid_$net.rpt} connected]} {
+    set connected 0
+  }
+  puts $summary "grid $net connected $connected"
+}
+
 # Area
 set core [$block getCoreArea]
 set die [$block getDieArea]
