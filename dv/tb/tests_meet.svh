@@ -1,8 +1,1199 @@
 // Directed tests of requests that meet on one address or resource, included in module tb
 
+// Timing helpers
+
+// Return at the negedge that follows the posedge of `cycle`
+task automatic meet_until(longint cycle);
+  if (env.now > cycle) begin
+    env.error($sformatf("timed step for cycle %0d came late, in cycle %0d", cycle, env.now));
+  end
+  while (env.now < cycle) @(negedge env.vif.clk);
+endtask
+
+// The same with no complaint when that cycle has passed
+task automatic meet_after(longint cycle);
+  while (env.now < cycle) @(negedge env.vif.clk);
+endtask
+
+// Cycle of the next strobe, as the framer will drive it
+function automatic longint meet_strobe();
+  return env.downstream.next_strobe;
+endfunction
+
+// Queue an APB write now; its access phase falls three cycles later when the bus is idle
+function automatic olv_apb_item meet_apb_post(int unsigned addr, int unsigned data);
+  olv_apb_item item;
+  if (env.apb.current != null || env.apb.pending.size() > 0) begin
+    env.error($sformatf("APB busy when a timed write to 0x%03x was queued", addr));
+  end
+  item = new();
+  item.write = 1;
+  item.addr = addr;
+  item.wdata = data;
+  env.apb.pending.push_back(item);
+  return item;
+endfunction
+
+task automatic meet_apb_wait(olv_apb_item item, longint cycle);
+  while (!item.done) @(negedge env.vif.clk);
+  env.check(item.done_cycle == cycle, $sformatf(
+            "APB write to 0x%03x completed in cycle %0d, planned for %0d",
+            item.addr,
+            item.done_cycle,
+            cycle
+            ));
+endtask
+
+// APB write whose access phase is in `cycle`
+task automatic meet_apb_at(longint cycle, int unsigned addr, int unsigned data,
+                           output bit pslverr);
+  olv_apb_item item;
+  meet_until(cycle - 3);
+  item = meet_apb_post(addr, data);
+  meet_apb_wait(item, cycle);
+  pslverr = item.pslverr;
+endtask
+
+// Status record driven in `cycle`; call at least two cycles ahead
+function automatic void meet_status_at(longint cycle, int alloc_id, int st_frame, int bufocc,
+                                       bit crc_fail = 0);
+  if (cycle - env.now < 2) begin
+    env.error($sformatf("status record for cycle %0d scheduled in cycle %0d", cycle, env.now));
+  end
+  env.inject_status(alloc_id, st_frame % 65536, 1, bufocc, crc_fail, 0, int'(cycle - env.now));
+endfunction
+
+// Every T-CONT the test provisions is muted, so the only records are the ones it injects
+function automatic void meet_mute(int alloc_id);
+  olv_tcont tcont;
+  tcont = env.population.get(alloc_id);
+  tcont.mute = 1;
+endfunction
+
+// Word of the STATUS register
+task automatic meet_status_reg(output int unsigned status);
+  env.read(RegStatus, status);
+endtask
+
+// Data words of an Alloc-ID in the map built in `frame`; -1 with no record, -2 with no normal map
+function automatic int meet_data(int frame, int alloc_id);
+  olv_map_result map;
+  map = review_map(frame);
+  if (map == null || map.status != 1) return -2;
+  return review_data(map, alloc_id);
+endfunction
+
+// Whether the burst of the map built in `frame` that holds `alloc_id` carries PLOAMu;
+// -1 with no record
+function automatic int meet_ploam_of(int frame, int alloc_id);
+  olv_map_result map;
+  map = review_map(frame);
+  if (map == null) return -1;
+  foreach (map.records[index]) begin
+    if (map.records[index].alloc_id == alloc_id) return map.records[index].ploam;
+  end
+  return -1;
+endfunction
+
+// Quiet prefix seen in a map: StartTime of its first record less the burst preamble
+function automatic int meet_first_start(int frame);
+  olv_map_result map;
+  map = review_map(frame);
+  if (map == null || map.records.size() == 0) return -1;
+  return map.records[0].start;
+endfunction
+
+// Status records against the sweeps
+
+// Report-sourced T-CONT in every slot, all muted, each slot's reports injected by the test
+task automatic meet_intake_provision(output int alloc_of[]);
+  alloc_of = new[env.cfg.num_tcont];
+  setup_profiles();
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % 4, 1);
+  for (int slot = 0; slot < env.cfg.num_tcont; slot++) begin
+    alloc_of[slot] = slot + env.cfg.num_tcont * (slot % 3);
+    env.tcont_set(alloc_of[slot], slot % env.cfg.num_onu, SourceReport, 0, 400 << 8, 2000,
+                  slot % 3);
+    meet_mute(alloc_of[slot]);
+  end
+  env.commit();
+endtask
+
+// One report per cycle for every slot over the start of the frame that begins at `strobe`,
+// starting two cycles before it. In cycle strobe+t the slot is (t - phase) * stride + shift,
+// so over frames the slot being stored passes the slot the fixed sweep reads.
+function automatic void meet_intake_burst(longint strobe, int phase, int stride, int alloc_of[],
+                                          int bufocc_max, int round);
+  int count;
+  int frame;
+  count = env.cfg.num_tcont;
+  frame = env.current_frame();
+  for (int step = -2; step < count; step++) begin
+    int slot;
+    int st_frame;
+    int bufocc;
+    longint cycle;
+    cycle = strobe + step;
+    slot  = ((step - phase) * stride + 4 * count) % count;
+
+    // Records in the old frame report its own burst; the rest report the new frame or the one
+    // before it, which the next fixed sweep takes with age 1 or 2
+    if (step < 0) st_frame = frame;
+    else st_frame = frame + 1 - ((slot + round) % 5 == 0);
+    bufocc = (slot * 13 + round * 29 + step) % (bufocc_max + 1);
+    meet_status_at(cycle, alloc_of[slot], st_frame + 65536, bufocc, (slot + round) % 11 == 0);
+  end
+endfunction
+
+task automatic test_meet_intake();
+  int alloc_of[];
+  int count;
+  int bufocc_max;
+  int rounds;
+  count = env.cfg.num_tcont;
+  rounds = (count > 64) ? 10 : 26;
+
+  // Room for every grant: no shortfall and no surplus cut in the way of the reports
+  bufocc_max = (env.cfg.frame_words - env.cfg.num_onu * 50) / count - 4;
+  if (bufocc_max > 40) bufocc_max = 40;
+  env.start();
+  meet_intake_provision(alloc_of);
+  env.run_frames(3);
+
+  for (int round = 0; round < rounds; round++) begin
+    longint strobe;
+    int phase;
+    int stride;
+    int renewed_of[int];
+    phase  = (count > 64) ? round * 3 : round;
+    stride = (round % 4 == 3) ? 3 : 1;
+    env.wait_map_done();
+
+    // Renew a few slots by a commit whose phase runs while the records stream in
+    if (round % 6 == 5) begin
+      for (int index = 0; index < 4; index++) begin
+        int slot;
+        int renewed;
+        slot = (round * 5 + index * 7) % count;
+        renewed = (alloc_of[slot] + count) % 16384;
+        env.tcont_del(alloc_of[slot]);
+        env.tcont_set(renewed, slot % env.cfg.num_onu, SourceReport, 0, 400 << 8, 2000, 1);
+        meet_mute(renewed);
+        renewed_of[slot] = renewed;
+
+        // Half of them keep reporting under the former Alloc-ID for one frame
+        if (index % 2 == 0) alloc_of[slot] = renewed;
+      end
+      env.commit();
+    end
+    strobe = meet_strobe();
+    meet_until(strobe - 8);
+    meet_intake_burst(strobe, phase, stride, alloc_of, bufocc_max, round);
+    meet_until(strobe - 1);
+    env.check(env.vif.st_valid === 1'b1, "no status record driven in the cycle of the strobe");
+    env.run_frames(1);
+    foreach (renewed_of[slot]) alloc_of[slot] = renewed_of[slot];
+  end
+  env.run_frames(3);
+  env.check_counters();
+  env.check_tcont(alloc_of[0]);
+  env.check_tcont(alloc_of[1]);
+  env.check_tcont(alloc_of[count-1]);
+endtask
+
+// Commits against table writes and queued reads
+
+// Eight report-sourced T-CONTs with traffic on ONUs 0 to 3
+task automatic meet_base_provision();
+  setup_profiles();
+  for (int onu = 0; onu < 4; onu++) env.onu_set(onu, onu, 1);
+  for (int index = 0; index < 8; index++) begin
+    env.tcont_set(index * 3, index % 4, SourceReport, (index % 3) << 8, (30 + 5 * index) << 8, 1500,
+                  1 + index % 3);
+    env.traffic(index * 3, TrafficRandom, 60);
+  end
+  env.commit();
+endtask
+
+// A COMMIT written in the cycle before the strobe goes live at it; one written in the strobe's
+// own cycle or later waits for the next strobe
+task automatic test_meet_commit_edge();
+  int offsets[6] = '{-1, 0, 1, -2, 2, -3};
+  int live_min_grant = MinGrantReset;
+  bit pslverr;
+  env.start();
+  meet_base_provision();
+  env.run_frames(3);
+
+  foreach (offsets[attempt]) begin
+    int alloc_id;
+    int min_grant;
+    int frame;
+    int data;
+    int unsigned value;
+    longint strobe;
+    alloc_id = 40 + attempt;
+    min_grant = 20 + attempt;
+    env.wait_map_done();
+    env.tcont_set(alloc_id, attempt % 4, SourceFixed, (5 + attempt) << 8, 0, 100, 0);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+    env.param_set(ParamMinGrant, min_grant);
+    strobe = meet_strobe();
+    meet_apb_at(strobe + offsets[attempt], RegCmdOp, OpCommit, pslverr);
+    env.check(!pslverr, "PSLVERR on a COMMIT");
+    meet_after(strobe + 3);
+    frame = env.current_frame();
+    env.wait_map_done();
+
+    // Live or not for the map built from this strobe
+    env.read(RegLiveParam, value);
+    env.check(value[15:0] == (offsets[attempt] < 0 ? min_grant : live_min_grant), $sformatf(
+              "COMMIT in cycle %0d of the strobe: LIVE_PARAM minimum grant %0d after it",
+              offsets[attempt],
+              value[15:0]
+              ));
+    live_min_grant = min_grant;
+    data = meet_data(frame, alloc_id);
+    env.check(data == (offsets[attempt] < 0 ? 5 + attempt : -1), $sformatf(
+              "COMMIT in cycle %0d of the strobe: new fixed T-CONT %0d has %0d data words in map %0d",
+              offsets[attempt],
+              alloc_id,
+              data,
+              frame + 1
+              ));
+    env.run_frames(1);
+    env.wait_map_done();
+    env.read(RegLiveParam, value);
+    env.check(value[15:0] == min_grant, $sformatf(
+              "LIVE_PARAM minimum grant %0d a frame after the COMMIT, expected %0d",
+              value[15:0],
+              min_grant
+              ));
+    env.check(meet_data(env.current_frame(), alloc_id) == 5 + attempt, $sformatf(
+              "new fixed T-CONT %0d missing a frame after its COMMIT", alloc_id));
+  end
+  env.check_live_regs();
+  env.check_cmd_result();
+  env.check_counters();
+endtask
+
+// STATUS fields of the command queue
+task automatic meet_check_queue(int entries, bit commit_queued, bit read_done, string label);
+  int unsigned status;
+  env.read(RegStatus, status);
+  env.check(status[StatusQueueLsb+:StatusQueueW] == entries, $sformatf(
+            "%s: STATUS shows %0d queue entries, expected %0d",
+            label,
+            status[StatusQueueLsb+:StatusQueueW],
+            entries
+            ));
+  env.check(status[StatusCommitQueued] == commit_queued, $sformatf(
+            "%s: STATUS commit queued %b, expected %b", label, status[StatusCommitQueued],
+            commit_queued));
+  env.check(status[StatusReadDone] == read_done, $sformatf(
+            "%s: STATUS read done %b, expected %b", label, status[StatusReadDone], read_done));
+endtask
+
+// A push into the full queue answers PSLVERR and pushes nothing
+task automatic meet_push_refused(int op, int unsigned arg0, string label);
+  bit pslverr;
+  env.write(RegCmdArg0, arg0);
+  env.reg_write(RegCmdOp, op, pslverr);
+  env.check(pslverr, $sformatf("%s: op %0d pushed into a full command queue", label, op));
+endtask
+
+// RD_DATA0 to RD_DATA7 against the model's latest read, and named fields by hand
+task automatic meet_check_read(string label, int unsigned shadow_fixed, int unsigned live_fixed);
+  int unsigned expected[NumRdData];
+  int unsigned value;
+  bit found;
+  bit done;
+  int unsigned status;
+  env.read(RegStatus, status);
+  env.model.read_result(expected, found, done);
+  env.check(status[StatusReadDone] && done, $sformatf("%s: read not done", label));
+  env.check(status[StatusReadFound] == found, $sformatf(
+            "%s: read found %b, expected %b", label, status[StatusReadFound], found));
+
+  // RD_DATA8 and RD_DATA9 depend on where the sweeps were when the read ran
+  for (int index = 0; index < 8; index++) begin
+    env.read(RegRdData0 + 4 * index, value);
+    env.check(value == expected[index], $sformatf(
+              "%s: RD_DATA%0d 0x%08x, expected 0x%08x", label, index, value, expected[index]));
+    if (index == 1) begin
+      env.check(value == shadow_fixed, $sformatf(
+                "%s: shadow fixed rate 0x%0x, written 0x%0x", label, value, shadow_fixed));
+    end
+    if (index == 5) begin
+      env.check(value == live_fixed, $sformatf(
+                "%s: live fixed rate 0x%0x, committed 0x%0x", label, value, live_fixed));
+    end
+  end
+endtask
+
+// Commands queued behind a COMMIT run after its commit phase: a table write behind it stays in
+// the shadow copy, a read behind it sees the committed live copy, and the full queue refuses more
+task automatic test_meet_commit_queue();
+  int target = 9;
+  int frame;
+  bit pslverr;
+  env.start();
+  meet_base_provision();
+  env.tcont_set(target, 1, SourceReport, 2 << 8, 50 << 8, 800, 2);
+  env.traffic(target, TrafficConstant, 40);
+  env.commit();
+  env.run_frames(3);
+
+  // One COMMIT with a write, a read and an ONU change behind it
+  env.wait_map_done();
+  env.tcont_set(target, 1, SourceReport, 3 << 8, 60 << 8, 900, 3);
+  env.commit();
+  env.tcont_set(target, 1, SourceReport, 4 << 8, 70 << 8, 1000, 4);
+  env.command(OpReadTcont, target, env.args[1], env.args[2], env.args[3], pslverr);
+  env.onu_set(2, 3, 0);
+  meet_check_queue(4, 1, 0, "COMMIT and three commands");
+  meet_push_refused(OpTcontDel, target, "COMMIT and three commands");
+  meet_check_queue(4, 1, 0, "after the refused push");
+  frame = env.current_frame();
+  env.run_frames(1);
+  env.wait_map_done();
+  meet_check_queue(0, 0, 1, "after the commit phase");
+  meet_check_read("read behind the COMMIT", 4 << 8, 3 << 8);
+  env.check(meet_data(frame + 1, target) >= 3, $sformatf(
+            "T-CONT %0d lacks its committed fixed words", target));
+  env.check_onu(2);
+  env.check_cmd_result();
+
+  // Two COMMITs in one frame both go live at the next strobe
+  env.wait_map_done();
+  env.tcont_set(50, 0, SourceFixed, 6 << 8, 0, 100, 0);
+  env.commit();
+  env.tcont_set(51, 3, SourceFixed, 7 << 8, 0, 100, 0);
+  env.commit();
+  env.command(OpReadTcont, 51, env.args[1], env.args[2], env.args[3], pslverr);
+  meet_check_queue(4, 1, 0, "two COMMITs");
+  meet_push_refused(OpProfileSet, 0, "two COMMITs");
+  frame = env.current_frame();
+  env.run_frames(1);
+  env.wait_map_done();
+  meet_check_queue(0, 0, 1, "after two COMMITs");
+  meet_check_read("read behind two COMMITs", 7 << 8, 7 << 8);
+  env.check(meet_data(frame + 1, 50) == 6 && meet_data(frame + 1, 51) == 7, $sformatf(
+            "after two COMMITs: T-CONT 50 has %0d and 51 has %0d data words, expected 6 and 7",
+            meet_data(
+                frame + 1, 50
+            ),
+            meet_data(
+                frame + 1, 51
+            )
+            ));
+
+  // The write that waited behind the first COMMIT goes live with the next one
+  env.commit();
+  env.run_frames(2);
+  env.check_tcont(target);
+  env.check_live_regs();
+  env.check_cmd_result();
+  env.check_counters();
+endtask
+
+// Commands that wait for the sweeps, and commands during initialization
+
+// An ONU_SET pushed during the sweeps waits until they end, so the commands behind it fill the
+// queue; the READ_ONUs behind it see its shadow write, and a COMMIT behind it makes it live
+task automatic test_meet_onu_sweeps();
+  bit pslverr;
+  env.start();
+  meet_base_provision();
+  env.run_frames(3);
+
+  for (int trial = 0; trial < 4; trial++) begin
+    int onu;
+    int profile;
+    bit active;
+    int unsigned arg0;
+    int unsigned value;
+    int unsigned expected[NumRdData];
+    bit found;
+    bit done;
+    int frame;
+    longint strobe;
+    onu = trial % 4;
+    profile = (trial + 2) % 4;
+    active = (trial != 1);
+    arg0 = onu | (profile << 8) | (active << 16);
+    env.wait_map_done();
+    env.write(RegCmdArg0, arg0);
+    strobe = meet_strobe();
+
+    // ONU_SET, three READ_ONUs of the same ONU, then a TCONT_DEL that finds the queue full
+    meet_apb_at(strobe + 12, RegCmdOp, OpOnuSet, pslverr);
+    env.check(!pslverr, "PSLVERR on an ONU_SET into an empty queue");
+    for (int index = 0; index < 3; index++) begin
+      meet_apb_at(strobe + 15 + 3 * index, RegCmdOp, OpReadOnu, pslverr);
+      env.check(!pslverr, "PSLVERR on a READ_ONU behind one ONU_SET");
+    end
+    meet_apb_at(strobe + 24, RegCmdOp, OpTcontDel, pslverr);
+    env.check(pslverr, "TCONT_DEL pushed into a queue held full by an ONU_SET during the sweeps");
+    env.check(env.open_map.first_record_cycle < 0 && env.open_map.done_cycle < 0,
+              "the pack began before the queue was full");
+    meet_check_queue(4, 0, 0, "ONU_SET during the sweeps");
+
+    // In the last trial a COMMIT follows once the queue has room
+    if (trial == 3) env.commit();
+    frame = env.current_frame();
+    env.wait_map_done();
+    env.wait_cycles(20);
+    meet_check_queue(trial == 3 ? 1 : 0, trial == 3, 1, "after the sweeps");
+    env.read(RegRdData0, value);
+    env.model.read_result(expected, found, done);
+    env.check(value == expected[0], $sformatf(
+              "READ_ONU %0d behind an ONU_SET: 0x%08x, expected 0x%08x", onu, value, expected[0]));
+    env.check(value[0] == active && value[2:1] == profile, $sformatf(
+              "READ_ONU %0d behind an ONU_SET shows shadow active %b profile %0d, written %b %0d",
+              onu,
+              value[0],
+              value[2:1],
+              active,
+              profile
+              ));
+    env.check_cmd_result();
+    if (trial == 3) begin
+      env.run_frames(1);
+      env.wait_map_done();
+      foreach (env.open_map.records[index]) begin
+        model_rec_t record;
+        record = env.open_map.records[index];
+        if (record.alloc_id < 24 && record.alloc_id % 3 == 0 && (record.alloc_id / 3) % 4 == onu)
+        begin
+          env.check(record.profile == profile, $sformatf(
+                    "Alloc-ID %0d on ONU %0d sent with profile %0d after the commit of profile %0d",
+                    record.alloc_id,
+                    onu,
+                    record.profile,
+                    profile
+                    ));
+        end
+      end
+      env.check_onu(onu);
+    end
+  end
+  env.check_counters();
+  env.check_live_regs();
+endtask
+
+// Reset the block alone and push commands at once, while the initialization sweep runs: the
+// queue takes cmd_depth of them and refuses the next, and they execute after the sweep
+task automatic test_meet_init_queue();
+  longint guard;
+  bit pslverr;
+  int unsigned status;
+  guard = 2 * env.cfg.num_tcont + 64;
+  env.start();
+  meet_base_provision();
+  env.run_frames(3);
+
+  for (int round = 0; round < 2; round++) begin
+    @(negedge env.vif.clk);
+    env.vif.rst_n = 1'b0;
+    env.wait_cycles(4);
+    forever begin
+      longint ahead;
+      ahead = env.downstream.next_strobe - (env.now + 1);
+      if (ahead < 0 || ahead > guard || ahead < env.cfg.num_tcont / 4) break;
+      @(negedge env.vif.clk);
+    end
+    env.vif.rst_n = 1'b1;
+    env.wait_cycles(2);
+
+    // ONU 1 on profile 2, profile 1 overhead, a read of ONU 1, then the COMMIT
+    env.write(RegCmdArg0, 1 | (2 << 8) | (1 << 16));
+    env.write(RegCmdArg1, 30 + round);
+    env.reg_write(RegCmdOp, OpOnuSet, pslverr);
+    env.check(!pslverr, "PSLVERR on ONU_SET during initialization");
+    env.reg_write(RegCmdOp, OpProfileSet, pslverr);
+    env.check(!pslverr, "PSLVERR on PROFILE_SET during initialization");
+    env.reg_write(RegCmdOp, OpReadOnu, pslverr);
+    env.check(!pslverr, "PSLVERR on READ_ONU during initialization");
+    env.reg_write(RegCmdOp, OpCommit, pslverr);
+    env.check(!pslverr, "PSLVERR on COMMIT during initialization");
+    env.reg_write(RegCmdOp, OpTcontDel, pslverr);
+    env.check(pslverr, "a fifth command pushed during initialization");
+    env.read(RegStatus, status);
+    if (status[StatusInitDone]) env.error("initialization ended before the queue was full");
+    env.check(status[StatusQueueLsb+:StatusQueueW] == 4 && status[StatusCommitQueued] &&
+              !status[StatusReadDone], $sformatf(
+              "STATUS 0x%02x during initialization with four commands queued", status[7:0]));
+    env.wait_init();
+    env.check_cmd_result();
+    env.run_frames(2);
+    env.check_onu(1);
+    env.check_live_regs();
+    env.check_cmd_result();
+
+    // Provision again and run
+    meet_base_provision();
+    env.run_frames(3);
+    env.check_counters();
+  end
+endtask
+
+// PLOAMu requests against the strobe that retires them
+
+// ONUs 0 to 8 each carry one fixed-sourced T-CONT, Alloc-ID 100 + ONU, so every one opens its
+// burst in the fixed sweep of every pass
+task automatic meet_ploam_provision();
+  setup_profiles();
+  for (int onu = 0; onu <= 8; onu++) begin
+    env.onu_set(onu, onu % 4, 1);
+    env.tcont_set(100 + onu, onu, SourceFixed, 4 << 8, 0, 50, 0);
+    env.traffic(100 + onu, TrafficBacklog, 0);
+  end
+  env.commit();
+endtask
+
+// PLOAM_REQ for `onu` in `cycle`, with the PSLVERR the table calls for
+task automatic meet_ploam_at(longint cycle, int onu, bit refused, string label);
+  bit pslverr;
+  meet_apb_at(cycle, RegPloamReq, onu, pslverr);
+  env.check(pslverr == refused, $sformatf(
+            "%s: PLOAM_REQ for ONU %0d in cycle %0d of the strobe answered PSLVERR %b, expected %b",
+            label,
+            onu,
+            cycle - env.last_strobe_cycle,
+            pslverr,
+            refused
+            ));
+endtask
+
+// PLOAMu on the burst of `onu` in the map built in `frame`
+task automatic meet_expect_ploam(int frame, int onu, bit expected, string label);
+  int seen;
+  seen = meet_ploam_of(frame, 100 + onu);
+  env.check(seen == expected, $sformatf(
+            "%s: burst of ONU %0d in map %0d carries PLOAMu %0d, expected %0d",
+            label,
+            onu,
+            (frame + 1) % 65536,
+            seen,
+            expected
+            ));
+endtask
+
+// A write whose access phase falls in the strobe's cycle is judged against the table before the
+// strobe retires anything, and is pending only from the next pass on
+task automatic test_meet_ploam_edge();
+  int offsets[3] = '{-1, 0, 1};
+  env.start();
+  meet_ploam_provision();
+  env.run_frames(3);
+
+  // Table full of charged requests that the strobe retires; ONU 8 asks in the cycle before, the
+  // strobe's cycle and the cycle after
+  foreach (offsets[attempt]) begin
+    longint strobe;
+    int frame;
+    bit refused;
+    string label;
+    label = $sformatf("full table, request in cycle %0d", offsets[attempt]);
+    env.wait_map_done();
+    for (int onu = 0; onu < env.cfg.ploam_depth; onu++) env.ploam(onu);
+    env.run_frames(1);
+    env.wait_map_done();
+    for (int onu = 0; onu < env.cfg.ploam_depth; onu++) begin
+      meet_expect_ploam(env.current_frame(), onu, 1, label);
+    end
+    strobe = meet_strobe();
+    refused = (offsets[attempt] <= 0);
+    meet_ploam_at(strobe + offsets[attempt], 8, refused, label);
+    meet_after(strobe + 2);
+    frame = env.current_frame();
+    env.wait_map_done();
+    meet_expect_ploam(frame, 0, 0, label);
+    meet_expect_ploam(frame, 8, 0, label);
+    env.run_frames(1);
+    env.wait_map_done();
+    meet_expect_ploam(frame + 1, 8, !refused, label);
+    env.run_frames(2);
+  end
+
+  // Table not full: a request in the cycle before the strobe is pending for its pass, one in the
+  // strobe's cycle for the pass after
+  foreach (offsets[attempt]) begin
+    longint strobe;
+    int frame;
+    string label;
+    label = $sformatf("request in cycle %0d", offsets[attempt]);
+    env.wait_map_done();
+    strobe = meet_strobe();
+    meet_ploam_at(strobe + offsets[attempt], 5, 0, label);
+    meet_after(strobe + 2);
+    frame = env.current_frame();
+    env.wait_map_done();
+    meet_expect_ploam(frame, 5, offsets[attempt] < 0, label);
+    env.run_frames(1);
+    env.wait_map_done();
+    meet_expect_ploam(frame + 1, 5, offsets[attempt] >= 0, label);
+    env.run_frames(2);
+  end
+
+  // A request for an ONU whose charged request the same strobe retires
+  begin
+    longint strobe;
+    int frame;
+    env.wait_map_done();
+    env.ploam(3);
+    env.run_frames(1);
+    env.wait_map_done();
+    meet_expect_ploam(env.current_frame(), 3, 1, "merge at the strobe");
+    strobe = meet_strobe();
+    meet_ploam_at(strobe, 3, 0, "merge at the strobe");
+    meet_after(strobe + 2);
+    frame = env.current_frame();
+    env.run_frames(1);
+    env.wait_map_done();
+    $display("request merged at the strobe that retired its entry: PLOAMu in map %0d is %0d",
+             (frame + 2) % 65536, meet_ploam_of(frame + 1, 103));
+  end
+  env.run_frames(2);
+  env.check_counters();
+endtask
+
+// Quiet-window requests against the strobe and against each other
+
+// QUIET_RESULT once an APB request is answered
+task automatic meet_quiet_result(string label);
+  int unsigned result;
+  env.wait_cycles(6);
+  env.read(RegQuietResult, result);
+  env.check(result[2] == 0, $sformatf("%s: QUIET_RESULT still busy", label));
+  env.check(result[1:0] == env.apb_quiet_expected, $sformatf(
+            "%s: QUIET_RESULT %0d, expected %0d", label, result[1:0], env.apb_quiet_expected));
+endtask
+
+// Port request whose handshake falls in `cycle`; call at least two cycles ahead
+function automatic void meet_quiet_port_post(int offset, int words);
+  if (env.activation.busy || env.activation.pending.size() > 0) begin
+    env.error("activation manager busy when a timed quiet request was queued");
+  end
+  env.quiet_port(offset, words);
+endfunction
+
+task automatic meet_quiet_port_wait(longint cycle, string label);
+  meet_until(cycle);
+  env.check(env.quiet_port_done == cycle, $sformatf(
+            "%s: quiet request on the port taken in cycle %0d, planned for %0d",
+            label,
+            env.quiet_port_done,
+            cycle
+            ));
+endtask
+
+// The first record of a map starts past the quiet prefix
+task automatic meet_expect_prefix(int frame, int words, string label);
+  int start;
+  start = meet_first_start(frame);
+  if (words > 0) begin
+    env.check(start >= words, $sformatf(
+              "%s: map %0d begins at word %0d, inside a quiet prefix of %0d",
+              label,
+              (frame + 1) % 65536,
+              start,
+              words
+              ));
+  end else begin
+    env.check(start >= 0 && start < 100, $sformatf(
+              "%s: map %0d begins at word %0d with no quiet window", label, (frame + 1) % 65536,
+              start));
+  end
+endtask
+
+task automatic test_meet_quiet_edge();
+  int offsets[5] = '{-1, 0, 1, -2, -3};
+  olv_apb_item item;
+  env.start();
+  meet_base_provision();
+  for (int index = 0; index < 8; index++) env.traffic(index * 3, TrafficBacklog, 0);
+  env.run_frames(3);
+
+  // Port or APB request with offset 2 around the strobe: its window covers the frame of the
+  // map built from this strobe only when it was taken before the strobe
+  for (int source = 0; source < 2; source++) begin
+    foreach (offsets[attempt]) begin
+      longint strobe;
+      int frame;
+      int words;
+      string label;
+      if (source == 0 && attempt >= 3) continue;
+      label = $sformatf("%s request in cycle %0d", source == 0 ? "port" : "APB", offsets[attempt]);
+      words = 300 + 100 * attempt + 50 * source;
+      env.wait_map_done();
+      strobe = meet_strobe();
+      if (source == 0) begin
+        meet_until(strobe + offsets[attempt] - 2);
+        meet_quiet_port_post(2, words);
+        meet_quiet_port_wait(strobe + offsets[attempt], label);
+      end else begin
+        meet_until(strobe + offsets[attempt] - 3);
+        item = meet_apb_post(RegQuietReq, 2 | (words << 16));
+        meet_apb_wait(item, strobe + offsets[attempt]);
+        env.check(!item.pslverr, $sformatf("%s: PSLVERR", label));
+        meet_quiet_result(label);
+      end
+      meet_after(strobe + 8);
+      frame = env.current_frame();
+      env.wait_map_done();
+      meet_expect_prefix(frame, offsets[attempt] < 0 ? words : 0, label);
+      env.run_frames(1);
+      env.wait_map_done();
+      meet_expect_prefix(frame + 1, offsets[attempt] < 0 ? 0 : words, label);
+      env.run_frames(2);
+    end
+  end
+
+  // Port in the cycle before the strobe and APB in the strobe's cycle, then both in the strobe's
+  // cycle with one entry free: the port's request takes it
+  for (int trial = 0; trial < 2; trial++) begin
+    longint strobe;
+    string label;
+    label = trial == 0 ? "port before the strobe, APB in it" : "both in the strobe's cycle";
+    env.wait_map_done();
+    if (trial == 1) begin
+      for (int index = 0; index < env.cfg.quiet_depth - 1; index++) env.quiet_port(3, 40 + index);
+      env.wait_quiet_port();
+    end
+    strobe = meet_strobe();
+    meet_until(strobe - 3);
+    item = meet_apb_post(RegQuietReq, 3 | (700 << 16));
+    meet_until(strobe - 2 - (trial == 0));
+    meet_quiet_port_post(2, 500);
+    meet_quiet_port_wait(strobe - (trial == 0), label);
+    meet_apb_wait(item, strobe);
+    env.check(!item.pslverr, $sformatf("%s: PSLVERR", label));
+    meet_quiet_result(label);
+    if (trial == 1) begin
+      env.check(env.apb_quiet_expected == QuietTableFull, $sformatf(
+                "%s: the model expects %0d for the APB request, not table full",
+                label,
+                env.apb_quiet_expected
+                ));
+    end
+    env.run_frames(5);
+  end
+
+  // A full table whose shortest window the strobe retires, and a port request in that cycle
+  begin
+    longint strobe;
+    env.wait_map_done();
+    for (int index = 0; index < env.cfg.quiet_depth - 1; index++) begin
+      env.quiet_port(2, 3 * env.cfg.frame_words + 20 * index);
+    end
+    env.quiet_port(2, 60);
+    env.wait_quiet_port();
+    env.run_frames(1);
+    strobe = meet_strobe();
+    meet_until(strobe - 2);
+    meet_quiet_port_post(3, 80);
+    meet_quiet_port_wait(strobe, "full table at the strobe");
+    $display("quiet request in the cycle of the strobe that retires a window of a full table: %0d",
+             env.port_quiet_expected.size() > 0 ? env.port_quiet_expected[0] : -1);
+    env.run_frames(5);
+  end
+  env.check_counters();
+endtask
+
+// Hints against the assured sweep of their target map (co build)
+
+// Hint whose handshake falls in `cycle`; call at least two cycles ahead
+function automatic void meet_hint_post(int alloc_id, int offset, int words);
+  if (env.du.busy || env.du.pending.size() > 0) env.error("DU busy when a timed hint was queued");
+  env.hint(alloc_id, offset, words);
+endfunction
+
+task automatic meet_hint_wait(longint cycle, string label);
+  meet_until(cycle);
+  env.check(!env.du.busy, $sformatf("%s: hint not taken in cycle %0d", label, cycle));
+endtask
+
+// Hint-enabled report-sourced T-CONTs with light traffic in the first and the last slots
+function automatic int meet_hint_alloc(int index);
+  return (index < 8) ? index : env.cfg.num_tcont - 16 + index;
+endfunction
+
+task automatic meet_hint_provision();
+  setup_profiles();
+  for (int onu = 0; onu < 4; onu++) env.onu_set(onu, onu, 1);
+  for (int index = 0; index < 16; index++) begin
+    env.tcont_set(meet_hint_alloc(index), index % 4, SourceReport, 0, 300 << 8, 3000, 1 + index % 2,
+                  index != 5);
+    env.traffic(meet_hint_alloc(index), TrafficConstant, 6);
+  end
+  env.commit();
+endtask
+
+task automatic test_meet_hint_edge();
+  int offsets[4] = '{-2, -1, 0, 1};
+  int words = 250;
+  env.start();
+  meet_hint_provision();
+  env.run_frames(4);
+
+  // Offset 2 around the strobe: the hint reaches the map built from this strobe only when it was
+  // taken before it
+  foreach (offsets[attempt]) begin
+    longint strobe;
+    int frame;
+    int alloc_id;
+    int data;
+    string label;
+    alloc_id = meet_hint_alloc(attempt * 3);
+    label = $sformatf("hint in cycle %0d", offsets[attempt]);
+    env.wait_map_done();
+    strobe = meet_strobe();
+    meet_until(strobe + offsets[attempt] - 2);
+    meet_hint_post(alloc_id, 2, words);
+    meet_hint_wait(strobe + offsets[attempt], label);
+    meet_after(strobe + 2);
+    frame = env.current_frame();
+    env.wait_map_done();
+    data = meet_data(frame, alloc_id);
+    env.check((data >= words) == (offsets[attempt] < 0), $sformatf(
+              "%s: Alloc-ID %0d has %0d data words in map %0d", label, alloc_id, data, frame + 1));
+    env.run_frames(1);
+    env.wait_map_done();
+    data = meet_data(frame + 1, alloc_id);
+    env.check((data >= words) == (offsets[attempt] >= 0), $sformatf(
+              "%s: Alloc-ID %0d has %0d data words in map %0d", label, alloc_id, data, frame + 2));
+    env.run_frames(2);
+  end
+
+  // One hint per cycle from before the strobe through the sweeps, every offset, with hints that
+  // replace one another in a store and hints for an Alloc-ID that shares a slot
+  for (int round = 0; round < 6; round++) begin
+    longint strobe;
+    int sent = 0;
+    env.wait_map_done();
+    strobe = meet_strobe();
+    meet_until(strobe - 12);
+    for (int step = 0; step < 3 * env.cfg.num_tcont + 40; step++) begin
+      int index;
+      int alloc_id;
+      int offset;
+      index = (step * 5 + round) % 16;
+      alloc_id = meet_hint_alloc(index);
+      offset = 2 + (step + round) % 3;
+      if (step % 17 == 7) alloc_id = (alloc_id + env.cfg.num_tcont) % 16384;
+      if (step % 13 == 4) offset = (round % 2 == 0) ? 1 : 5;
+      env.hint(alloc_id, offset, 20 + (step * 37 + round * 11) % 400);
+
+      // The same slot and target again, which replaces the hint just stored
+      if (step % 9 == 2) env.hint(alloc_id, offset, 10 + step % 50);
+      sent++;
+    end
+    env.wait_hints();
+    $display("round %0d: %0d hints from cycle %0d, the last taken in cycle %0d", round, sent, -10,
+             env.now - env.last_strobe_cycle);
+    env.run_frames(1);
+  end
+  env.run_frames(5);
+  $display("longest run of hint_ready low: %0d cycles", env.hint_ready_low_longest);
+  env.check_counters();
+  env.check_tcont(meet_hint_alloc(0));
+  env.check_tcont(meet_hint_alloc(15));
+endtask
+
+// The deadline and the strobe against the record stream
+
+// Forty report-sourced T-CONTs with fixed parts and backlogs over every ONU
+task automatic meet_stream_provision();
+  setup_profiles();
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % 4, 1);
+  for (int index = 0; index < 40; index++) begin
+    env.tcont_set(index, index % env.cfg.num_onu, SourceReport, (2 + index % 5) << 8,
+                  (20 + index) << 8, 1500, 1 + index % 3);
+    env.traffic(index, TrafficBacklog, 0);
+  end
+  env.commit();
+endtask
+
+// rec_ready low from the strobe on, high again from `cycle` of the frame
+task automatic meet_hold_records(longint strobe, longint ready_cycle);
+  meet_until(strobe - 3);
+  env.cfg.ready_percent = 0;
+  meet_until(strobe + ready_cycle - 2);
+  env.cfg.ready_percent = 100;
+endtask
+
+// Cycles from the release of held records to map_done, measured on one map
+task automatic meet_stream_length(int ready_cycle, output int length);
+  longint strobe;
+  env.wait_map_done();
+  strobe = meet_strobe();
+  meet_hold_records(strobe, ready_cycle);
+  env.wait_map_done();
+  length = env.open_map.done_cycle - ready_cycle;
+  if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+    env.error("no normal map_done in the frame that measures the record stream");
+    length = 0;
+  end
+  $display("%0d records held until cycle %0d, map_done %0d cycles later", env.open_map.records.size(),
+           ready_cycle, length);
+endtask
+
+// Records held back and released so that the last record and map_done fall just before, on and
+// just after the deadline, and once only after map_abort has come
+task automatic test_meet_deadline_stream();
+  int deadline;
+  int length;
+  int seen_done = 0;
+  int seen_abort = 0;
+  env.cfg.strict_map_done = 0;
+  deadline = 1500 * env.cfg.frame_words / 4000;
+  env.start();
+  meet_stream_provision();
+  env.param_set(ParamDeadline, deadline);
+  env.commit();
+  env.run_frames(4);
+
+  meet_stream_length(deadline / 2, length);
+  env.run_frames(1);
+  for (int trial = 0; trial < 16; trial++) begin
+    longint strobe;
+    int ready_cycle;
+    env.wait_map_done();
+    strobe = meet_strobe();
+    if (trial < 12) ready_cycle = deadline - length - 6 + trial;
+    else ready_cycle = deadline + trial - 12;
+    meet_hold_records(strobe, ready_cycle);
+    env.wait_map_done();
+    meet_after(strobe + deadline + 4);
+    if (env.open_map.done_cycle >= 0 && env.open_map.status == 1) seen_done++;
+    if (env.open_map.abort_cycles.size() > 0) seen_abort++;
+    $display("trial %0d: records released in cycle %0d, map_done in cycle %0d with status %0d",
+             trial, ready_cycle, env.open_map.done_cycle, env.open_map.status);
+    env.run_frames(1);
+    env.resync_deficits();
+  end
+  env.check(seen_done > 0 && seen_abort > 0, $sformatf(
+            "%0d maps ended in time and %0d were aborted; the trials missed the deadline edge",
+            seen_done,
+            seen_abort
+            ));
+  env.param_set(ParamDeadline, DeadlineReset * env.cfg.frame_words / 38880);
+  env.commit();
+  env.run_frames_resync(3);
+  env.check_counters();
+  env.check_frame_reg();
+endtask
+
+// Count of map_done pulses in a strobe's own cycle
+int meet_done_at_strobe;
+bit meet_watching;
+
+task automatic meet_watch_done();
+  while (meet_watching) begin
+    @(posedge env.vif.clk);
+    if (env.verbose && (env.vif.map_done === 1'b1 || env.vif.map_abort === 1'b1 ||
+                        env.vif.fs_strobe === 1'b1)) begin
+      $display("[%0d] map_done %b status %0d count %0d, map_abort %b, fs_strobe %b", env.now + 1,
+               env.vif.map_done, env.vif.map_status, env.vif.map_count, env.vif.map_abort,
+               env.vif.fs_strobe);
+    end
+    if (env.vif.map_done === 1'b1 && env.vif.fs_strobe === 1'b1 && env.vif.rst_n === 1'b1) begin
+      meet_done_at_strobe++;
+    end
+  end
+endtask
+
+// A strobe forced early so that it falls a few cycles before, on and after map_done. The block
+// is reset after each trial so that every map is again compared with the model.
+task automatic test_meet_strobe_done();
+  env.cfg.strict_map_done = 0;
+  meet_done_at_strobe = 0;
+  meet_watching = 1;
+  fork
+    meet_watch_done();
+  join_none
+  env.start();
+  for (int trial = 0; trial < 12; trial++) begin
+    longint strobe;
+    int ready_cycle = 700;
+    int length;
+    int outcome;
+    if (trial > 0) env.reset_dut(4);
+    meet_stream_provision();
+    env.run_frames(3);
+    meet_stream_length(ready_cycle, length);
+    env.run_frames(1);
+    env.wait_map_done();
+
+    // Records held, then the strobe comes about when map_done would
+    strobe = meet_strobe();
+    meet_hold_records(strobe, ready_cycle);
+    env.force_strobe(length + trial - 6 + 2);
+    meet_after(env.downstream.next_strobe + 3);
+    outcome = env.maps[$].status;
+    $display("trial %0d: records released in cycle %0d, strobe %0d cycles later, outcome %0d",
+             trial, ready_cycle, length + trial - 6, outcome);
+    env.check_frame_reg();
+    env.check_counters();
+    env.run_frames(2);
+    env.check_counters();
+  end
+  meet_watching = 0;
+  $display("map_done in the strobe's own cycle: %0d times", meet_done_at_strobe);
+endtask
+
+// A commit phase cut by an early strobe or by the deadline
+
+// Alloc-ID that a slot holds in round `round`: the owner changes every third round in some slots
+function automatic int meet_commit_alloc(int slot, int round);
+  if (slot % 4 == 1) return slot + env.cfg.num_tcont * ((round / 3) % 4);
+  return slot;
+endfunction
+
+// Slots changed by each commit: spread over the table and dense at its end
+function automatic bit meet_commit_slot(int slot);
+  if (env.cfg.num_tcont <= 64) return 1;
+  return slot % 16 == 0 || slot >= env.cfg.num_tcont - 24;
+endfunction
+
+// New fields for every chosen slot, parameters and overheads, then a COMMIT
+task automatic meet_commit_stage(int round);
+  for (int slot = 0; slot < env.cfg.num_tcont; slot++) begin
+    int alloc_id;
+    int previous;
+    if (!meet_commit_slot(slot)) continue;
+    alloc_id = meet_commit_alloc(slot, round);
+    previous = meet_commit_alloc(slot, round - 1);
+    if (round > 0 && previous != alloc_id) env.tcont_del(previous);
+    if (slot % 8 == 6 && round % 2 == 1) begin
+      env.tcont_del(alloc_id);
+      continue;
+    end
+    env.tcont_set(alloc_id, slot % env.cfg.num_onu, slot % 3 == 0 ? SourceMonitor : SourceReport,
+                  ((slot + round) % 4) << 8, (10 + (slot * 3 + round * 7) % 40) << 8,
+                  200 + 10 * round, 1 + (slot + round) % 5);
+    env.traffic(alloc_id, TrafficConstant, 10 + slot % 20);
+  end
+  env.param_set(ParamMinGrant, 8 + round);
+  env.param_set(ParamPollInterval, 2 + round % 5);
+  env.profile_set(round % 4, 10 + 3 * round);
+  env.commit();
+endtask
+
+// Live copies of every changed slot, by READ_TCONT, and the live registers
+task automatic meet_commit_check(int round);
+  for (int slot = 0; slot < env.cfg.num_tcont; slot++) begin
+    if (meet_commit_slot(slot)) env.check_tcont(meet_commit_alloc(slot, round));
+  end
+  env.check_live_regs();
+endtask
+
+// The strobe after the commit's own comes early, inside its commit phase: the commit completes
+// in full, the map being built is lost, and the next pass starts after the commit
+task automatic test_meet_commit_strobe();
+  int cuts[$];
+  env.cfg.strict_map_done = 0;
+  if (env.cfg.num_tcont <= 64) cuts = '{2, 3, 8, 30, 60, 66, 90};
+  else cuts = '{2, 100, 512, 1000, 1023, 1030};
+  env.start();
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % 4, 1);
+  meet_commit_stage(0);
+  env.run_frames(3);
+
+  foreach (cuts[round]) begin
+    longint strobe;
+    env.wait_map_done();
+    meet_commit_stage(round + 1);
+    strobe = meet_strobe();
+    meet_until(strobe);
+    env.force_strobe(cuts[round]);
+    meet_after(strobe + cuts[round] + 4);
+    env.check(env.maps[$].status == 0, $sformatf(
+              "map built from a strobe %0d cycles before the next ended with status %0d",
+              cuts[round],
+              env.maps[$].status
+              ));
+    env.wait_map_done();
+    env.check(env.open_map.done_cycle >= 0, "no map_done in the frame after the cut commit phase");
+    meet_commit_check(round + 1);
+    env.check_counters();
+    env.run_frames(2);
+  end
+  env.check_frame_reg();
+  env.check_cmd_result();
+endtask
+
+// A deadline committed together with table changes, so small that it falls in the drain or the
+// commit phase of the pass that makes it live: the map is aborted there and in the pass after,
+// the commit completes, and the normal deadline committed next brings normal maps back
+task automatic test_meet_deadline_commit();
+  int deadlines[$];
+  env.cfg.strict_map_done = 0;
+  if ($value$plusargs("DEADLINE=%d", deadlines[0])) begin
+  end else if (env.cfg.num_tcont <= 64) deadlines = '{1, 2, 3, 5, 40, 70};
+  else deadlines = '{1, 3, 600, 1100};
+  env.start();
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % 4, 1);
+  meet_commit_stage(0);
+  env.run_frames(3);
+
+  foreach (deadlines[round]) begin
+    int misses;
+    int unsigned value;
+    env.wait_map_done();
+    env.read(RegCounter0 + 4 * CntDeadlineMiss, value);
+    misses = value[15:0];
+    env.param_set(ParamDeadline, deadlines[round]);
+    meet_commit_stage(round + 1);
+
+    // The pass that commits the deadline, and the one after it
+    for (int pass = 0; pass < 2; pass++) begin
+      env.run_frames(1);
+      meet_after(env.last_strobe_cycle + deadlines[round] + 300);
+      env.check(env.open_map.abort_cycles.size() == 1 && env.open_map.status != 1, $sformatf(
+                "deadline %0d, %s: %0d map_aborts, map_done in cycle %0d with status %0d",
+                deadlines[round],
+                pass == 0 ? "pass that commits it" : "pass after it",
+                env.open_map.abort_cycles.size(),
+                env.open_map.done_cycle,
+                env.open_map.status
+                ));
+    end
+    env.read(RegCounter0 + 4 * CntDeadlineMiss, value);
+    env.check(value[15:0] == misses + 2, $sformatf(
+              "deadline %0d: DEADLINE_MISS went from %0d to %0d over two passes",
+              deadlines[round],
+              misses,
+              value[15:0]
+              ));
+
+    // The normal deadline again, then the commit is read back
+    env.param_set(ParamDeadline, DeadlineReset * env.cfg.frame_words / 38880);
+    env.commit();
+    env.run_frames(3);
+    meet_commit_check(round + 1);
+    env.check_counters();
+  end
+  env.check_frame_reg();
+endtask
+
 task automatic run_meet_test(string name, output bit matched);
   matched = 1;
   case (name)
+    "meet_intake": test_meet_intake();
+    "meet_commit_edge": test_meet_commit_edge();
+    "meet_commit_queue": test_meet_commit_queue();
+    "meet_onu_sweeps": test_meet_onu_sweeps();
+    "meet_init_queue": test_meet_init_queue();
+    "meet_ploam_edge": test_meet_ploam_edge();
+    "meet_quiet_edge": test_meet_quiet_edge();
+    "meet_hint_edge": if (!needs_co(name)) test_meet_hint_edge();
+    "meet_deadline_stream": test_meet_deadline_stream();
+    "meet_strobe_done": test_meet_strobe_done();
+    "meet_commit_strobe": test_meet_commit_strobe();
+    "meet_deadline_commit": test_meet_deadline_commit();
     default: matched = 0;
   endcase
 endtask
