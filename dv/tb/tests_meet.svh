@@ -70,11 +70,6 @@ function automatic void meet_mute(int alloc_id);
   tcont.mute = 1;
 endfunction
 
-// Word of the STATUS register
-task automatic meet_status_reg(output int unsigned status);
-  env.read(RegStatus, status);
-endtask
-
 // Data words of an Alloc-ID in the map built in `frame`; -1 with no record, -2 with no normal map
 function automatic int meet_data(int frame, int alloc_id);
   olv_map_result map;
@@ -95,7 +90,7 @@ function automatic int meet_ploam_of(int frame, int alloc_id);
   return -1;
 endfunction
 
-// Quiet prefix seen in a map: StartTime of its first record less the burst preamble
+// StartTime of the first record of the map built in `frame`, -1 with none
 function automatic int meet_first_start(int frame);
   olv_map_result map;
   map = review_map(frame);
@@ -120,8 +115,8 @@ task automatic meet_intake_provision(output int alloc_of[]);
 endtask
 
 // One report per cycle for every slot over the start of the frame that begins at `strobe`,
-// starting two cycles before it. In cycle strobe+t the slot is (t - phase) * stride + shift,
-// so over frames the slot being stored passes the slot the fixed sweep reads.
+// starting two cycles before it. In cycle strobe+t the slot is (t - phase) * stride modulo N,
+// so over the frames the slot being stored passes the slot that the fixed sweep reads.
 function automatic void meet_intake_burst(longint strobe, int phase, int stride, int alloc_of[],
                                           int bufocc_max, int round);
   int count;
@@ -199,6 +194,95 @@ task automatic test_meet_intake();
   env.check_tcont(alloc_of[0]);
   env.check_tcont(alloc_of[1]);
   env.check_tcont(alloc_of[count-1]);
+endtask
+
+// Reports around a commit that deprovisions or renews their slot, in the cycles before and
+// after its strobe: the Alloc-ID check is made against the live copy when the fixed sweep
+// consumes the report, after the commit phase
+task automatic meet_read_counter(int index, output int value);
+  int unsigned word;
+  env.read(RegCounter0 + 4 * index, word);
+  value = word[15:0];
+endtask
+
+task automatic test_meet_deprov_edge();
+  int count;
+  count = env.cfg.num_tcont;
+  env.start();
+  setup_profiles();
+  for (int onu = 0; onu < 4; onu++) env.onu_set(onu, onu, 1);
+  for (int round = 0; round < 3; round++) begin
+    int base;
+    int frame;
+    int dropped_before;
+    int dropped_after;
+    int data;
+    longint strobe;
+    base = 10 + 8 * round;
+    for (int index = 0; index < 4; index++) begin
+      env.tcont_set(base + index, index, SourceReport, 0, 300 << 8, 2000, 1);
+      meet_mute(base + index);
+    end
+    env.commit();
+    env.run_frames(3);
+
+    // Slot base+0 renewed, base+1 deleted, base+2 and base+3 renewed
+    env.wait_map_done();
+    env.tcont_del(base);
+    env.tcont_set(base + count, 0, SourceReport, 0, 300 << 8, 2000, 1);
+    env.tcont_del(base + 1);
+    env.tcont_del(base + 2);
+    env.tcont_set(base + 2 + count, 2, SourceReport, 0, 300 << 8, 2000, 1);
+    env.tcont_del(base + 3);
+    env.tcont_set(base + 3 + count, 3, SourceReport, 0, 300 << 8, 2000, 1);
+    env.commit();
+    for (int index = 0; index < 4; index++) meet_mute(base + index + count);
+    meet_read_counter(CntDropUnprov, dropped_before);
+
+    // The deleted Alloc-ID and the new owner just before the strobe, the former owner and the new
+    // owner in the strobe's cycle and the one after
+    strobe = meet_strobe();
+    meet_until(strobe - 6);
+    frame = env.current_frame();
+    meet_status_at(strobe - 2, base + 1, frame + 65536, 30);
+    meet_status_at(strobe - 1, base + count, frame + 65536, 40 + round);
+    meet_status_at(strobe, base + 2, frame + 1, 50);
+    meet_status_at(strobe + 1 + round, base + 3 + count, frame + 1, 60 + round);
+    meet_after(strobe + 2);
+    env.wait_map_done();
+    meet_read_counter(CntDropUnprov, dropped_after);
+    env.check(dropped_after == dropped_before + 1, $sformatf(
+              "reports before the strobe: DROP_UNPROV went from %0d to %0d, expected one more",
+              dropped_before,
+              dropped_after
+              ));
+    data = meet_data(frame + 1, base + count);
+    env.check(data == 40 + round, $sformatf(
+              "report for the new owner %0d before the strobe: %0d data words, expected %0d",
+              base + count,
+              data,
+              40 + round
+              ));
+    env.run_frames(1);
+    env.wait_map_done();
+    meet_read_counter(CntDropUnprov, dropped_after);
+    env.check(dropped_after == dropped_before + 2, $sformatf(
+              "reports after the strobe: DROP_UNPROV went from %0d to %0d, expected two more",
+              dropped_before,
+              dropped_after
+              ));
+    data = meet_data(frame + 2, base + 3 + count);
+    env.check(data == 60 + round, $sformatf(
+              "report for the new owner %0d after the strobe: %0d data words, expected %0d",
+              base + 3 + count,
+              data,
+              60 + round
+              ));
+    env.run_frames(1);
+    env.check_tcont(base + count);
+    env.check_tcont(base + 2);
+  end
+  env.check_counters();
 endtask
 
 // Commits against table writes and queued reads
@@ -477,6 +561,32 @@ task automatic test_meet_onu_sweeps();
       end
       env.check_onu(onu);
     end
+  end
+
+  // ONU_SET and PROFILE_SET for the ONUs being packed, executed while the packer holds records
+  // back, must leave the records of this map on the live profiles and overheads
+  for (int trial = 0; trial < 3; trial++) begin
+    longint strobe;
+    int frame;
+    env.wait_map_done();
+    env.run_frames(1);
+    strobe = env.last_strobe_cycle;
+    env.cfg.ready_percent = 0;
+    while (env.vif.rec_valid !== 1'b1) @(negedge env.vif.clk);
+    frame = env.current_frame();
+    for (int onu = 0; onu < 4; onu++) env.onu_set(onu, (onu + trial + 1) % 4, 1);
+    env.profile_set(trial % 4, 70 + trial);
+    env.check_cmd_result();
+    env.check(env.open_map.first_record_cycle < 0 && env.open_map.done_cycle < 0,
+              "records went out before the commands had executed");
+    env.cfg.ready_percent = 100;
+    env.wait_map_done();
+    env.check(env.current_frame() == frame, "the held map did not end in its own frame");
+    $display("ONU_SET and PROFILE_SET executed while the map of frame %0d was held at cycle %0d",
+             frame, env.now - strobe);
+    env.commit();
+    env.run_frames(1);
+    env.check_onu(trial);
   end
   env.check_counters();
   env.check_live_regs();
@@ -969,8 +1079,10 @@ task automatic test_meet_deadline_stream();
     meet_after(strobe + deadline + 4);
     if (env.open_map.done_cycle >= 0 && env.open_map.status == 1) seen_done++;
     if (env.open_map.abort_cycles.size() > 0) seen_abort++;
-    $display("trial %0d: records released in cycle %0d, map_done in cycle %0d with status %0d",
-             trial, ready_cycle, env.open_map.done_cycle, env.open_map.status);
+    $display(
+        "trial %0d: records released in cycle %0d, map_abort in cycle %0d, map_done in cycle %0d with status %0d",
+        trial, ready_cycle, env.open_map.abort_cycles.size() > 0 ? env.open_map.abort_cycles[0] : -1,
+        env.open_map.done_cycle, env.open_map.status);
     env.run_frames(1);
     env.resync_deficits();
   end
@@ -1183,6 +1295,7 @@ task automatic run_meet_test(string name, output bit matched);
   matched = 1;
   case (name)
     "meet_intake": test_meet_intake();
+    "meet_deprov_edge": test_meet_deprov_edge();
     "meet_commit_edge": test_meet_commit_edge();
     "meet_commit_queue": test_meet_commit_queue();
     "meet_onu_sweeps": test_meet_onu_sweeps();
