@@ -1,0 +1,14 @@
+// Top-level testbench around the sr netlist; the make rule puts cell models and netlist ahead
+rtl/olv_pkg.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram7_256x34.sv
+rtl/macros/fakeram7_256x32.sv
++incdir+dv/tb
+dv/gate/olv_dba_netlist.sv
+dv/tb/olv_regs_pkg.sv
+dv/tb/olv_model_pkg.sv
+dv/tb/olv_scoreboard_pkg.sv
+dv/tb/olv_dba_if.sv
+dv/tb/olv_env_pkg.sv
+dv/tb/tb_top.sv
