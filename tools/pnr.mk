@@ -18,13 +18,15 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -C $(PNR_WORK
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
-.PHONY: pnr pnr-flow pnr-report pnr-check
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-check
 
-pnr:
+# Each step needs the one before, so a target reruns everything up to it
+pnr: pnr-check
+
+pnr-synth:
 	@$(MAKE) --no-print-directory synth BUILDS=$(PNR_BUILD)
-	@$(MAKE) --no-print-directory -f Makefile -f tools/pnr.mk pnr-flow pnr-report pnr-check
 
-pnr-flow:
+pnr-flow: pnr-synth
 	@command -v laypnr > /dev/null || { echo "required tool 'laypnr' is not installed" >&2; exit 1; }
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
@@ -37,9 +39,9 @@ pnr-flow:
 	@cat $(PNR_WORK)/wall_time.txt
 
 # Routed netlist and timing at both corners from the routed layout
-pnr-report:
+pnr-report: pnr-flow
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
 	  > $(PNR_WORK)/report.log 2>&1 || { tail -30 $(PNR_WORK)/report.log; exit 1; }
 
-pnr-check:
+pnr-check: pnr-report
 	@tools/pnr_check.sh $(PNR_WORK)
