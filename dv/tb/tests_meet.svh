@@ -131,6 +131,11 @@ function automatic void meet_intake_burst(longint strobe, int phase, int stride,
     cycle = strobe + step;
     slot  = ((step - phase) * stride + 4 * count) % count;
 
+    // In odd rounds the second record of each side of the strobe replaces the first
+    if (round % 2 == 1 && (step == -1 || step == 1)) begin
+      slot = ((step - 1 - phase) * stride + 4 * count) % count;
+    end
+
     // Records in the old frame report its own burst; the rest report the new frame or the one
     // before it, which the next fixed sweep takes with age 1 or 2
     if (step < 0) st_frame = frame;
@@ -285,6 +290,54 @@ task automatic test_meet_deprov_edge();
   env.check_counters();
 endtask
 
+// Shadow writes against the sweeps on one slot: TCONT_SETs pushed while the sweeps run, each
+// for about the slot the sweep is visiting, must change the shadow copy alone and leave the live
+// copy and the dynamic state of the pass untouched
+task automatic test_meet_write_sweep();
+  int count;
+  int rounds;
+  count = env.cfg.num_tcont;
+  rounds = (count > 64) ? 6 : 12;
+  env.start();
+  setup_profiles();
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % 4, 1);
+  for (int slot = 0; slot < count; slot++) begin
+    env.tcont_set(slot, slot % env.cfg.num_onu, slot % 5 == 4 ? SourceMonitor : SourceReport,
+                  (slot % 3) << 7, (8 + slot % 16) << 8, 400, 1 + slot % 4);
+    env.traffic(slot, TrafficRandom, 12 + slot % 9);
+  end
+  env.commit();
+  env.run_frames(3);
+
+  for (int round = 0; round < rounds; round++) begin
+    int lag;
+    int pushed = 0;
+    longint strobe;
+    lag = (count > 64) ? 40 * round : 4 * round;
+    env.run_frames(1);
+    strobe = env.last_strobe_cycle;
+    while (env.open_map.first_record_cycle < 0 && env.open_map.done_cycle < 0 &&
+           env.now - strobe < env.cfg.frame_words / 2) begin
+      int slot;
+      slot = int'((env.now - strobe + count * 8 - lag) % count);
+      env.tcont_set(slot, slot % env.cfg.num_onu, slot % 5 == 4 ? SourceMonitor : SourceReport,
+                    ((slot + round) % 3) << 7, (8 + (slot + round) % 16) << 8, 400 + round,
+                    1 + (slot + round) % 4);
+      pushed++;
+    end
+    $display("round %0d: %0d shadow writes during the sweeps, slot lag %0d", round, pushed, lag);
+
+    // Every third round the writes go live
+    if (round % 3 == 2) env.commit();
+  end
+  env.commit();
+  env.run_frames(2);
+  for (int slot = 0; slot < count; slot += count / 8) env.check_tcont(slot);
+  env.check_tcont(count - 1);
+  env.check_counters();
+  env.check_quantum();
+endtask
+
 // Commits against table writes and queued reads
 
 // Eight report-sourced T-CONTs with traffic on ONUs 0 to 3
@@ -339,7 +392,7 @@ task automatic test_meet_commit_edge();
     live_min_grant = min_grant;
     data = meet_data(frame, alloc_id);
     env.check(data == (offsets[attempt] < 0 ? 5 + attempt : -1), $sformatf(
-              "COMMIT in cycle %0d of the strobe: new fixed T-CONT %0d has %0d data words in map %0d",
+              "COMMIT in cycle %0d of the strobe: new T-CONT %0d has %0d data words in map %0d",
               offsets[attempt],
               alloc_id,
               data,
@@ -959,6 +1012,10 @@ task automatic test_meet_hint_edge();
     alloc_id = meet_hint_alloc(attempt * 3);
     label = $sformatf("hint in cycle %0d", offsets[attempt]);
     env.wait_map_done();
+
+    // A small hint for the same slot and target map, which the timed one replaces
+    env.hint(alloc_id, offsets[attempt] < 0 ? 2 : 3, 30);
+    env.wait_hints();
     strobe = meet_strobe();
     meet_until(strobe + offsets[attempt] - 2);
     meet_hint_post(alloc_id, 2, words);
@@ -1046,8 +1103,8 @@ task automatic meet_stream_length(int ready_cycle, output int length);
     env.error("no normal map_done in the frame that measures the record stream");
     length = 0;
   end
-  $display("%0d records held until cycle %0d, map_done %0d cycles later", env.open_map.records.size(),
-           ready_cycle, length);
+  $display("%0d records held until cycle %0d, map_done %0d cycles later",
+           env.open_map.records.size(), ready_cycle, length);
 endtask
 
 // Records held back and released so that the last record and map_done fall just before, on and
@@ -1079,10 +1136,10 @@ task automatic test_meet_deadline_stream();
     meet_after(strobe + deadline + 4);
     if (env.open_map.done_cycle >= 0 && env.open_map.status == 1) seen_done++;
     if (env.open_map.abort_cycles.size() > 0) seen_abort++;
-    $display(
-        "trial %0d: records released in cycle %0d, map_abort in cycle %0d, map_done in cycle %0d with status %0d",
-        trial, ready_cycle, env.open_map.abort_cycles.size() > 0 ? env.open_map.abort_cycles[0] : -1,
-        env.open_map.done_cycle, env.open_map.status);
+    $display("trial %0d: records released in cycle %0d, map_abort in cycle %0d, map_done in %0d",
+             trial, ready_cycle,
+             env.open_map.abort_cycles.size() > 0 ? env.open_map.abort_cycles[0] : -1,
+             env.open_map.done_cycle);
     env.run_frames(1);
     env.resync_deficits();
   end
@@ -1296,6 +1353,7 @@ task automatic run_meet_test(string name, output bit matched);
   case (name)
     "meet_intake": test_meet_intake();
     "meet_deprov_edge": test_meet_deprov_edge();
+    "meet_write_sweep": test_meet_write_sweep();
     "meet_commit_edge": test_meet_commit_edge();
     "meet_commit_queue": test_meet_commit_queue();
     "meet_onu_sweeps": test_meet_onu_sweeps();
