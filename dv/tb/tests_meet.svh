@@ -415,7 +415,8 @@ task automatic test_meet_commit_edge();
 endtask
 
 // STATUS fields of the command queue
-task automatic meet_check_queue(int entries, bit commit_queued, bit read_done, string label);
+// A read_done of -1 is not checked
+task automatic meet_check_queue(int entries, bit commit_queued, int read_done, string label);
   int unsigned status;
   env.read(RegStatus, status);
   env.check(status[StatusQueueLsb+:StatusQueueW] == entries, $sformatf(
@@ -427,7 +428,7 @@ task automatic meet_check_queue(int entries, bit commit_queued, bit read_done, s
   env.check(status[StatusCommitQueued] == commit_queued, $sformatf(
             "%s: STATUS commit queued %b, expected %b", label, status[StatusCommitQueued],
             commit_queued));
-  env.check(status[StatusReadDone] == read_done, $sformatf(
+  env.check(read_done < 0 || status[StatusReadDone] == read_done, $sformatf(
             "%s: STATUS read done %b, expected %b", label, status[StatusReadDone], read_done));
 endtask
 
@@ -643,6 +644,43 @@ task automatic test_meet_onu_sweeps();
   end
   env.check_counters();
   env.check_live_regs();
+endtask
+
+// An ONU_SET and a COMMIT pushed during the sweeps, then a strobe that abandons the pass
+// before the sweeps end: the ONU_SET executes in the drain of the new pass and goes live there
+task automatic test_meet_onu_strobe();
+  bit pslverr;
+  env.cfg.strict_map_done = 0;
+  env.start();
+  meet_base_provision();
+  env.run_frames(3);
+
+  for (int trial = 0; trial < 4; trial++) begin
+    int onu;
+    int profile;
+    longint strobe;
+    onu = trial;
+    profile = (trial + 3) % 4;
+    env.wait_map_done();
+    env.write(RegCmdArg0, onu | (profile << 8) | (1 << 16));
+    strobe = meet_strobe();
+    meet_apb_at(strobe + 10, RegCmdOp, OpOnuSet, pslverr);
+    env.check(!pslverr, "PSLVERR on an ONU_SET during the sweeps");
+    meet_apb_at(strobe + 13, RegCmdOp, OpCommit, pslverr);
+    env.check(!pslverr, "PSLVERR on a COMMIT behind a waiting ONU_SET");
+    env.force_strobe(6 + 20 * trial);
+    meet_after(env.downstream.next_strobe + 3);
+    env.check(env.maps[$].status == 0, $sformatf(
+              "map cut by a strobe in cycle %0d ended with status %0d", 19 + 20 * trial,
+              env.maps[$].status));
+    env.wait_map_done();
+    meet_check_queue(0, 0, -1, "after the abandoned pass");
+    env.check_onu(onu);
+    env.check_live_regs();
+    env.check_cmd_result();
+    env.run_frames(2);
+  end
+  env.check_counters();
 endtask
 
 // Reset the block alone and push commands at once, while the initialization sweep runs: the
@@ -1357,6 +1395,7 @@ task automatic run_meet_test(string name, output bit matched);
     "meet_commit_edge": test_meet_commit_edge();
     "meet_commit_queue": test_meet_commit_queue();
     "meet_onu_sweeps": test_meet_onu_sweeps();
+    "meet_onu_strobe": test_meet_onu_strobe();
     "meet_init_queue": test_meet_init_queue();
     "meet_ploam_edge": test_meet_ploam_edge();
     "meet_quiet_edge": test_meet_quiet_edge();
