@@ -224,7 +224,8 @@ An input belongs to the frame in which it is accepted at its port. The pass that
 uses exactly:
 
 * the allocation-status records accepted in frame n-1,
-* the table changes of every command pushed before the last COMMIT pushed before strobe n,
+* the table changes of every command pushed before the last COMMIT pushed before strobe n, except
+  a new map deadline, which takes effect one pass later (see `Deadline and fallback`_),
 * the PLOAMu requests accepted before strobe n,
 * the hints targeting map m,
 * the quiet windows accepted before strobe n.
@@ -276,6 +277,11 @@ DEADLINE_MISS counter counts, and the block sends the fallback map: the same pac
 the fixed-sweep part of every grant only (see `Fallback map`_). Its ``map_done`` carries status 2
 and the FALLBACK counter counts. If the fixed sweep has not finished by cycle D, no fallback map
 is sent.
+
+A pass runs under the deadline that is live at its strobe. The commit phase comes after cycle 0,
+and a deadline as short as one cycle must already be known then, so a deadline that a COMMIT
+changes takes effect from the pass after the one that commits it (LIVE_DEADLINE shows the new
+value as soon as the commit phase ends).
 
 A strobe that arrives while a map is still being built (no ``map_done`` yet, and not already
 aborted at the deadline) abandons it: ``map_abort`` is asserted within two cycles after the
