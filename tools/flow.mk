@@ -41,3 +41,6 @@ synth: lists
 	  echo "synth $$build:"; \
 	  sed 's/^/  /' $(BUILD)/synth/$$build/summary.txt; \
 	done
+
+# Layout
+include tools/pnr.mk
