@@ -23,6 +23,7 @@ help:
 	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
 	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
+	@echo "make pnr     place and route the sr build (PNR_BUILD=co for co) into $(BUILD)/pnr/"
 	@echo "make mutants apply the planted faults of dv/mutants/table.tsv and run their tests or proofs"
 	@echo "make coverage line and branch coverage of rtl/ over $(REGRESS) into $(BUILD)/coverage/"
 	@echo "make formal  run every proof under dv/formal/ into $(BUILD)/formal/"
