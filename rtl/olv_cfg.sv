@@ -352,16 +352,19 @@ module olv_cfg
   end
 
   // Quiet-window requests
+  //
+  // The request goes to the window table in its access phase, unregistered, so that it is taken
+  // in the frame of that cycle just like a port request. A register here would carry a write in
+  // the last cycle of a frame across the strobe into the next frame.
+  assign apb_qw_valid = quiet_write && !quiet_busy;
+  assign apb_qw_req   = '{offset: pwdata[QuietOffsetW-1:0], words: pwdata[31:16]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_qw_valid <= 1'b0;
-      apb_qw_req   <= '0;
       quiet_busy   <= 1'b0;
       quiet_status <= QuietAccepted;
     end else begin
-      apb_qw_valid <= quiet_write && !quiet_busy;
-      if (quiet_write && !quiet_busy) begin
-        apb_qw_req <= '{offset: pwdata[QuietOffsetW-1:0], words: pwdata[31:16]};
+      if (apb_qw_valid) begin
         quiet_busy <= 1'b1;
       end else if (apb_qw_done) begin
         quiet_busy <= 1'b0;
@@ -461,6 +464,11 @@ module olv_cfg
 
   olv_cfg_apb_read_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n) !read |-> prdata == '0);
+
+  // A quiet request reaches the window table in its own access phase
+  olv_cfg_quiet_in_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_qw_valid |-> write && paddr == AddrQuietReq);
 
   olv_cfg_quiet_one_a :
   assert property (@(posedge clk) disable iff (!rst_n) apb_qw_valid |=> !apb_qw_valid);

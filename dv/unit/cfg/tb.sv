@@ -1255,6 +1255,7 @@ module tb;
         @(posedge apb_qw_valid);
         seen = 1;
         @(negedge clk);
+        if (!(psel && penable && pwrite)) fail("quiet request passed on outside its access phase");
         if (apb_qw_req.offset !== 4'd3 || apb_qw_req.words !== 16'h1234) begin
           fail($sformatf("quiet request %p", apb_qw_req));
         end
