@@ -59,6 +59,7 @@ module olv_emit
   logic                          map_open;
   map_status_e                   mode;
   logic                          finish;
+  logic                          strobe_cycle;
   logic                          deadline_now;
   logic                          lost_now;
   logic                          drop;
@@ -76,14 +77,19 @@ module olv_emit
   assign running = (phase >= PhDrain) && (phase <= PhPack);
 
   // Completion and aborts
+  //
+  // The strobe reaches us through the sequencer a cycle late, so we watch for cycle 0 of the frame
+  // instead, which is the framer's strobe cycle itself. A map_done there is too late: the map
+  // counts as lost and is aborted in the next cycle, and it does not complete the pass.
+  assign strobe_cycle = (cycle == '0);
   assign finish = collecting && pack_seen && (queue_count == '0);
   assign map_done = finish && !strobe && !abandon;
   assign deadline_now = running && map_open && !complete && !map_done && (cycle == sched.deadline);
-  assign lost_now = strobe && map_open;
+  assign lost_now = strobe_cycle && map_open;
   assign drop = deadline_now || lost_now || abandon;
 
   assign deadline_hit = deadline_now;
-  assign map_complete = map_done;
+  assign map_complete = map_done && !lost_now;
   assign map_status = mode;
   assign done_cycle = cycle;
 
@@ -119,7 +125,7 @@ module olv_emit
       if (map_done) begin
         complete <= 1'b1;
       end
-      if (map_done || deadline_now || strobe) begin
+      if (map_done || deadline_now || strobe_cycle) begin
         map_open <= 1'b0;
       end
       if (pass_start) begin
@@ -140,7 +146,7 @@ module olv_emit
       events               <= '0;
       events.deadline_miss <= deadline_now;
       events.map_lost      <= lost_now;
-      events.fallback      <= map_done && (mode == MapFallback);
+      events.fallback      <= map_complete && (mode == MapFallback);
     end
   end
 
@@ -212,6 +218,14 @@ module olv_emit
 
   olv_emit_done_or_abort_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(map_done && (map_abort || deadline_hit)));
+
+  olv_emit_done_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) map_done |-> map_open);
+
+  // A map_done in the framer's strobe cycle is too late, so the map is lost and aborted
+  olv_emit_late_done_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_done && strobe_cycle |=> map_abort && events.map_lost);
 
   olv_emit_done_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) map_done |-> !rec_valid);

@@ -320,6 +320,10 @@ module olv_seq
   olv_seq_intake_en_latch_a :
   assert property (@(posedge clk) disable iff (!rst_n) prev_intake_en |-> intake_en);
 
+  // Other units take cycle 0 for the framer's strobe cycle
+  olv_seq_cycle_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_en && cycle == '0 |-> accept);
+
   olv_seq_strobe_a :
   assert property (@(posedge clk) disable iff (!rst_n) strobe == prev_accept);
 

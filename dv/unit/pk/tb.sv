@@ -62,6 +62,7 @@ module tb;
   logic                                       intake_en;
   logic          [     FrameW-1:0]            frame;
   logic          [     CycleW-1:0]            cycle;
+  logic          [     CycleW-1:0]            frame_cycle;
   sched_t                                     sched;
   logic          [       Onus-1:0]            open_vec;
   logic          [       Onus-1:0]            fixed_open_vec;
@@ -165,7 +166,7 @@ module tb;
       .phase_start (phase_start),
       .abandon     (abandon),
       .strobe      (strobe),
-      .cycle       (cycle),
+      .cycle       (frame_cycle),
       .sched       (sched),
       .in_valid    (pk_valid),
       .in_ready    (pk_ready),
@@ -183,6 +184,10 @@ module tb;
       .done_cycle  (done_cycle),
       .events      (events_emit)
   );
+
+  // The sequencer raises strobe one cycle after the framer's strobe, so the frame cycle that the
+  // block sees runs one ahead of ours and is 0 in the cycle before strobe
+  assign frame_cycle = (cycle == CycleW'(FrameWords - 1)) ? '0 : cycle + 1'b1;
 
   int unsigned errors;
 
@@ -563,6 +568,7 @@ module tb;
   int unsigned tight_maps;
   int unsigned frames_run;
   int unsigned near_strobe;
+  int unsigned late_done_count;
   int unsigned worst_latency;
   logic        apb_busy;
   logic        apb_due;
@@ -613,7 +619,7 @@ module tb;
     end else begin
       // Fallback map cut by the strobe
       sched.deadline = CycleW'(FrameWords - $urandom_range(4, 2 * records + 12));
-      pack_at = sched.deadline - 1;
+      pack_at = sched.deadline - 2;
     end
     sched.min_grant = '0;
     sched.poll_interval = '0;
@@ -655,6 +661,8 @@ module tb;
       logic                       port_start;
       logic                       apb_start;
       logic                       at_edge;
+      logic                       late_done;
+      logic                       lost;
       quiet_status_e              port_status;
       quiet_status_e              apb_status;
 
@@ -765,12 +773,17 @@ module tb;
         onu_reads++;
       end
 
-      // Map outcome
-      if (map_complete != map_done || (map_done && done_cycle != cycle)) begin
+      // Map outcome; a map_done in the framer's strobe cycle comes too late and the map is lost
+      late_done = map_done && (frame_cycle == '0);
+      lost = (frame_cycle == '0) && map_open;
+      if (map_complete != (map_done && !late_done) || (map_done && done_cycle != frame_cycle)) begin
         fail("map_complete or done_cycle out of step with map_done");
       end
       if (map_done && strobe) begin
-        fail("map_done in the strobe cycle");
+        fail("map_done in the cycle of the sequencer's strobe");
+      end
+      if (late_done) begin
+        late_done_count++;
       end
       if (map_done) begin
         if (!collecting) begin
@@ -797,7 +810,8 @@ module tb;
             fail($sformatf(
                  "walk of %0d records took %0d cycles", expected.size(), cycle - pack_cycle));
           end
-          if (collect_fallback) begin
+          if (late_done) begin
+          end else if (collect_fallback) begin
             maps_fallback++;
           end else begin
             maps_normal++;
@@ -812,10 +826,10 @@ module tb;
       if (fallback_done_due != events_emit.fallback) begin
         fail("fallback event out of step");
       end
-      fallback_done_due <= map_done && collect_fallback;
+      fallback_done_due <= map_done && !late_done && collect_fallback;
 
       // Deadline
-      if (deadline_hit != ((cycle == sched.deadline) && map_open && !map_done &&
+      if (deadline_hit != ((frame_cycle == sched.deadline) && map_open && !map_done &&
                            (seq == SeqSweep || seq == SeqPack))) begin
         fail($sformatf("deadline_hit %0d unexpected", deadline_hit));
       end
@@ -825,13 +839,13 @@ module tb;
       if (deadline_due != events_emit.deadline_miss || lost_due != events_emit.map_lost) begin
         fail("deadline or lost event out of step");
       end
-      abort_due <= deadline_hit || (strobe && map_open);
+      abort_due <= deadline_hit || lost;
       deadline_due <= deadline_hit;
-      lost_due <= strobe && map_open;
-      if (strobe && map_open) begin
+      lost_due <= lost;
+      if (lost) begin
         maps_lost++;
       end
-      if (strobe) begin
+      if (frame_cycle == '0) begin
         collecting <= 1'b0;
         open_now = 1'b0;
       end
@@ -949,6 +963,7 @@ module tb;
   initial begin
     errors = 0;
     near_strobe = 0;
+    late_done_count = 0;
     worst_latency = 0;
     gnt_pct = 100;
     onu_gnt_pct = 100;
@@ -991,13 +1006,13 @@ module tb;
         frames_run, maps_normal, maps_fallback, empty_maps, deadline_count, maps_lost,
         maps_aborted, records_checked, tight_maps);
     $display(
-        "pk_random: %0d maps placed to end at the strobe, worst walk latency %0d cycles beyond two a record",
-        near_strobe, worst_latency);
+        "pk_random: %0d maps placed to end at the strobe, %0d map_done in the framer's strobe cycle, worst walk latency %0d cycles beyond two a record",
+        near_strobe, late_done_count, worst_latency);
     $display("pk_random: quiet requests accepted %0d, too late %0d, full %0d, malformed %0d",
              quiet_status_seen[QuietAccepted], quiet_status_seen[QuietTooLate],
              quiet_status_seen[QuietFull], quiet_status_seen[QuietMalformed]);
     if (maps_normal == 0 || maps_fallback == 0 || deadline_count == 0 || maps_lost == 0 ||
-        quiet_status_seen[QuietFull] == 0 || tight_maps == 0) begin
+        quiet_status_seen[QuietFull] == 0 || tight_maps == 0 || late_done_count == 0) begin
       fail("a scenario was never reached");
     end
     $display("pk_random: %0d errors from the checks of the testbench", errors);
