@@ -51,12 +51,12 @@ module olv_emit
 
   // Map state
   logic                          pack_start;
-  logic                          pass_start;
-  logic                          running;
   logic                          collecting;
   logic                          pack_seen;
-  logic                          complete;
   logic                          map_open;
+  logic                          map_pending;
+  logic        [     CycleW-1:0] pass_deadline;
+  logic        [     CycleW-1:0] deadline;
   map_status_e                   mode;
   logic                          finish;
   logic                          strobe_cycle;
@@ -73,8 +73,6 @@ module olv_emit
   logic                          pop;
 
   assign pack_start = phase_start && (phase == PhPack || phase == PhFallback);
-  assign pass_start = phase_start && (phase == PhDrain);
-  assign running = (phase >= PhDrain) && (phase <= PhPack);
 
   // Completion and aborts
   //
@@ -84,7 +82,7 @@ module olv_emit
   assign strobe_cycle = (cycle == '0);
   assign finish = collecting && pack_seen && (queue_count == '0);
   assign map_done = finish && !strobe && !abandon;
-  assign deadline_now = running && map_open && !complete && !map_done && (cycle == sched.deadline);
+  assign deadline_now = map_pending && !map_done && (cycle == deadline);
   assign lost_now = strobe_cycle && map_open;
   assign drop = deadline_now || lost_now || abandon;
 
@@ -117,23 +115,31 @@ module olv_emit
     end
   end
 
+  // Deadline of the pass
+  //
+  // The map of a pass is open from the sequencer's strobe, whatever phase the sequencer is still
+  // finishing, so that a deadline of one or two cycles is caught before the drain has begun. The
+  // deadline is taken at that strobe and held for the whole pass, because the pass's own commit
+  // phase may change the live one. We take it one cycle after the framer's strobe so that a
+  // commit phase of the pass before, starting in the strobe cycle, has already loaded it.
+  assign map_pending = map_open || strobe;
+  assign deadline = strobe ? sched.deadline : pass_deadline;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      complete <= 1'b0;
+      pass_deadline <= '0;
+    end else if (strobe) begin
+      pass_deadline <= sched.deadline;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       map_open <= 1'b0;
-    end else begin
-      if (map_done) begin
-        complete <= 1'b1;
-      end
-      if (map_done || deadline_now || strobe_cycle) begin
-        map_open <= 1'b0;
-      end
-      if (pass_start) begin
-        complete <= 1'b0;
-      end
-      if (pass_start || (phase_start && phase == PhFallback)) begin
-        map_open <= 1'b1;
-      end
+    end else if (map_done || deadline_now || strobe_cycle) begin
+      map_open <= 1'b0;
+    end else if (strobe || (phase_start && phase == PhFallback)) begin
+      map_open <= 1'b1;
     end
   end
 
@@ -184,6 +190,38 @@ module olv_emit
 `ifndef SYNTHESIS
   logic [WordW:0] rec_end;
   logic [WordW:0] last_end;
+  logic           complete;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete <= 1'b0;
+    end else if (strobe) begin
+      complete <= 1'b0;
+    end else if (map_done) begin
+      complete <= 1'b1;
+    end
+  end
+
+  // Map of the pass still owed: from the sequencer's strobe to map_done or map_abort
+  logic              check_owed;
+  logic [CycleW-1:0] check_deadline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_owed     <= 1'b0;
+      check_deadline <= '0;
+    end else if (strobe) begin
+      check_owed     <= 1'b1;
+      check_deadline <= sched.deadline;
+    end else if (map_done || map_abort || strobe_cycle) begin
+      check_owed <= 1'b0;
+    end
+  end
+
+  // With no map_done by cycle D, map_abort comes in cycle D + 1
+  olv_emit_abort_by_deadline_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_owed |-> 32'(cycle) <= 32'(check_deadline) + 1);
 
   assign rec_end = (WordW + 1)'(rec.start) + (WordW + 1)'(rec.grant);
 

@@ -63,6 +63,7 @@ module tb;
   logic          [     FrameW-1:0]            frame;
   logic          [     CycleW-1:0]            cycle;
   logic          [     CycleW-1:0]            frame_cycle;
+  logic          [     CycleW-1:0]            pass_deadline;
   sched_t                                     sched;
   logic          [       Onus-1:0]            open_vec;
   logic          [       Onus-1:0]            fixed_open_vec;
@@ -569,6 +570,8 @@ module tb;
   int unsigned frames_run;
   int unsigned near_strobe;
   int unsigned late_done_count;
+  int unsigned short_deadlines;
+  int unsigned moved_deadlines;
   int unsigned worst_latency;
   logic        apb_busy;
   logic        apb_due;
@@ -601,9 +604,10 @@ module tb;
       pack_at = $urandom_range(4, 60);
       sched.deadline = CycleW'(pack_at + $urandom_range(1, 2 * records + 12));
     end else if (pick < 82) begin
-      // Deadline before the pack phase
+      // Deadline before the pack phase, down to the sequencer's strobe cycle
       pack_at = $urandom_range(20, 60);
-      sched.deadline = CycleW'($urandom_range(4, pack_at - 1));
+      sched.deadline =
+          CycleW'(($urandom_range(1) == 0) ? $urandom_range(1, 3) : $urandom_range(4, pack_at - 1));
     end else if (pick < 88) begin
       // Map completing within a few cycles of the strobe; placed once the lists are known
       pack_at = 0;
@@ -829,8 +833,7 @@ module tb;
       fallback_done_due <= map_done && !late_done && collect_fallback;
 
       // Deadline
-      if (deadline_hit != ((frame_cycle == sched.deadline) && map_open && !map_done &&
-                           (seq == SeqSweep || seq == SeqPack))) begin
+      if (deadline_hit != ((frame_cycle == pass_deadline) && map_open && !map_done)) begin
         fail($sformatf("deadline_hit %0d unexpected", deadline_hit));
       end
       if (abort_due != map_abort) begin
@@ -858,6 +861,9 @@ module tb;
 
       if (deadline_hit) begin
         deadline_count++;
+        if (frame_cycle < 4) begin
+          short_deadlines++;
+        end
         collecting <= 1'b0;
         open_now = 1'b0;
         // The walk may run on for a cycle after the abort, but never into its fallback map
@@ -906,7 +912,10 @@ module tb;
         end else begin
           seq <= SeqIdle;
         end
+        // The map of the pass is open from the strobe, under the deadline live there
         plan_frame();
+        pass_deadline = sched.deadline;
+        open_now = 1'b1;
       end else if (fallback_start) begin
         phase <= PhFallback;
         phase_start <= 1'b1;
@@ -921,7 +930,6 @@ module tb;
         if (next_cycle == CycleW'(1)) begin
           phase <= PhDrain;
           phase_start <= 1'b1;
-          open_now   = 1'b1;
           // The prefix of this map is in place from the cycle after the strobe
           map_prefix = ref_prefix(frame_count + 1);
           if (map_prefix + 41 > FrameWords) begin
@@ -930,6 +938,11 @@ module tb;
         end else if (next_cycle == CycleW'(2)) begin
           phase <= PhFixed;
           phase_start <= 1'b1;
+          // A commit phase may change the live deadline, which the pass must not follow
+          if ($urandom_range(99) < 30) begin
+            sched.deadline = CycleW'($urandom_range(1, FrameWords - 1));
+            moved_deadlines++;
+          end
           build_lists(FrameWords - map_prefix);
           if (pack_at == 0) begin
             // Done one cycle early, in the strobe cycle or one cycle late
@@ -963,6 +976,8 @@ module tb;
   initial begin
     errors = 0;
     near_strobe = 0;
+    short_deadlines = 0;
+    moved_deadlines = 0;
     late_done_count = 0;
     worst_latency = 0;
     gnt_pct = 100;
@@ -1008,11 +1023,14 @@ module tb;
     $display(
         "pk_random: %0d maps placed to end at the strobe, %0d map_done in the framer's strobe cycle, worst walk latency %0d cycles beyond two a record",
         near_strobe, late_done_count, worst_latency);
+    $display("pk_random: %0d deadlines before cycle 4, live deadline moved in %0d passes",
+             short_deadlines, moved_deadlines);
     $display("pk_random: quiet requests accepted %0d, too late %0d, full %0d, malformed %0d",
              quiet_status_seen[QuietAccepted], quiet_status_seen[QuietTooLate],
              quiet_status_seen[QuietFull], quiet_status_seen[QuietMalformed]);
     if (maps_normal == 0 || maps_fallback == 0 || deadline_count == 0 || maps_lost == 0 ||
-        quiet_status_seen[QuietFull] == 0 || tight_maps == 0 || late_done_count == 0) begin
+        quiet_status_seen[QuietFull] == 0 || tight_maps == 0 || late_done_count == 0 ||
+        short_deadlines == 0 || moved_deadlines == 0) begin
       fail("a scenario was never reached");
     end
     $display("pk_random: %0d errors from the checks of the testbench", errors);
