@@ -272,7 +272,7 @@ Deadline and fallback
 ~~~~~~~~~~~~~~~~~~~~~
 
 The map deadline D is a scheduler parameter (default 34,000, at most 35,000). If ``map_done``
-has not been asserted by cycle D of the frame, ``map_abort`` is asserted in cycle D or D+1, the
+has not been asserted by cycle D of the frame, ``map_abort`` is asserted in cycle D+1, the
 DEADLINE_MISS counter counts, and the block sends the fallback map: the same packing applied to
 the fixed-sweep part of every grant only (see `Fallback map`_). Its ``map_done`` carries status 2
 and the FALLBACK counter counts. If the fixed sweep has not finished by cycle D, no fallback map
@@ -284,9 +284,10 @@ changes takes effect from the pass after the one that commits it (LIVE_DEADLINE 
 value as soon as the commit phase ends).
 
 A strobe that arrives while a map is still being built (no ``map_done`` yet, and not already
-aborted at the deadline) abandons it: ``map_abort`` is asserted within two cycles after the
-strobe, the MAP_LOST counter counts, and the outcome of that map is none. A ``map_done`` in the
-strobe's own cycle comes too late and is followed by ``map_abort`` in the same way. A map aborted
+aborted at the deadline) abandons it: ``map_abort`` is asserted in the cycle after the strobe
+(cycle 1), the MAP_LOST counter counts, and the outcome of that map is none. A ``map_done`` in the
+strobe's own cycle comes too late and is followed by ``map_abort`` in the same way. Since a
+deadline abort comes in cycle 2 at the earliest, the two kinds of abort never share a cycle. A map aborted
 at the deadline with no fallback map has the outcome none and does not count in MAP_LOST. If the
 strobe arrives during the commit phase, the commit sweep finishes first, so a commit is never
 applied in part, and the next pass starts after it.
