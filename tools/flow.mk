@@ -42,5 +42,8 @@ synth: lists
 	  sed 's/^/  /' $(BUILD)/synth/$$build/summary.txt; \
 	done
 
+# Equivalence and gate-level runs
+include tools/gate.mk
+
 # Layout
 include tools/pnr.mk

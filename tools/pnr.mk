@@ -18,10 +18,10 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -C $(PNR_WORK
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-check
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-check pnr-equiv
 
 # Each step needs the one before, so a target reruns everything up to it
-pnr: pnr-check
+pnr: pnr-equiv
 
 pnr-synth:
 	@$(MAKE) --no-print-directory synth BUILDS=$(PNR_BUILD)
@@ -45,3 +45,8 @@ pnr-report: pnr-flow
 
 pnr-check: pnr-report
 	@tools/pnr_check.sh $(PNR_WORK)
+
+# Routed netlist against the RTL, through the equivalence rule of gate.mk
+pnr-equiv: pnr-check
+	@$(MAKE) --no-print-directory equiv EQUIV_BUILDS=$(PNR_BUILD) \
+	  NETLIST_$(PNR_BUILD)=$(PNR_RESULTS)/$(TOP)_routed.v
