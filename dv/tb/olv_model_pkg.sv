@@ -723,13 +723,14 @@ package olv_model_pkg;
       retire_ploam(outcome);
       retire_quiet(current_frame);
 
-      // Pass for map frame+1
+      // Pass for map frame+1. The deadline is taken before the drain, because one that this
+      // pass commits governs the next pass only.
+      pass_deadline = live_param.deadline;
       drain(behind);
       predictable = !abandoned;
       started = 1;
       run_pass(current_frame);
       pass_ran = 1;
-      pass_deadline = live_param.deadline;
 
       // Commands behind the COMMIT are taken to run after the sweeps, so a
       // read among them sees the state the pass left
@@ -1273,6 +1274,10 @@ package olv_model_pkg;
 
     function int live_deadline();
       return live_param.deadline;
+    endfunction
+
+    function int deadline_of_pass();
+      return pass_deadline;
     endfunction
 
     function int live_profile_overhead(int profile);
