@@ -326,6 +326,7 @@ package olv_env_pkg;
     int done_cycle = -1;
     int first_record_cycle = -1;
     int abort_cycles[$];
+    int deadline;
     bit predictable;
     bit counted;
   endclass
@@ -752,6 +753,7 @@ package olv_env_pkg;
       open_map = new();
       open_map.frame = frame;
       open_map.strobe_cycle = now;
+      open_map.deadline = model.deadline_of_pass();
       open_map.predictable = expected_predictable;
     endfunction
 
@@ -809,34 +811,33 @@ package olv_env_pkg;
 
       if (vif.map_abort === 1'b1) begin
         downstream.collected.delete();
-        if (abort_due >= 0 && now <= abort_due + 1) begin
+        if (abort_due >= 0 && now == abort_due) begin
           abort_due = -1;
-        end else if (abort_optional >= 0 && now <= abort_optional + 1) begin
+        end else if (abort_optional >= 0 && now == abort_optional) begin
           // A fallback map with no record out yet was lost to the strobe
           abort_optional = -1;
           model.fallback_lost();
           expected_predictable = 0;
           if (open_map != null) open_map.predictable = 0;
         end else if (open_map != null && open_map.done_cycle < 0 && !deadline_aborted) begin
-          check(
-              offset == live_params.deadline || offset == live_params.deadline + 1, $sformatf(
-              "map_abort in cycle %0d of the frame with deadline %0d", offset, live_params.deadline
-              ));
+          check(offset == open_map.deadline + 1, $sformatf(
+                "map_abort in cycle %0d of the frame with deadline %0d", offset, open_map.deadline
+                ));
           open_map.abort_cycles.push_back(offset);
           deadline_aborted = 1;
         end else begin
           error("map_abort with no map in progress");
         end
       end else if (abort_due >= 0 && now > abort_due) begin
-        error("no map_abort within two cycles after a strobe that abandoned a map");
+        error("no map_abort in the cycle after a strobe that abandoned a map");
         abort_due = -1;
       end
       if (abort_optional >= 0 && now > abort_optional) abort_optional = -1;
 
       // Deadline passed with no map_done and no abort yet
       if (open_map != null && open_map.done_cycle < 0 && !deadline_aborted && running &&
-          offset == live_params.deadline + 2) begin
-        error($sformatf("no map_done by cycle %0d and no map_abort", live_params.deadline));
+          offset == open_map.deadline + 2) begin
+        error($sformatf("no map_done by cycle %0d and no map_abort", open_map.deadline));
         deadline_aborted = 1;
       end
 
@@ -856,9 +857,9 @@ package olv_env_pkg;
       end
       if (status == 1 && deadline_aborted) error("normal map_done after map_abort");
       if (status == 2 && !deadline_aborted) error("fallback map_done without a deadline abort");
-      if (status == 1 && offset > live_params.deadline) begin
+      if (status == 1 && offset > open_map.deadline) begin
         error($sformatf(
-              "map_done in cycle %0d, after the deadline %0d", offset, live_params.deadline));
+              "map_done in cycle %0d, after the deadline %0d", offset, open_map.deadline));
       end
       open_map.status = status;
       open_map.done_cycle = offset;
