@@ -1332,9 +1332,35 @@ task automatic test_meet_commit_strobe();
   env.check_cmd_result();
 endtask
 
-// A deadline committed together with table changes, so small that it falls in the drain or the
-// commit phase of the pass that makes it live: the map is aborted there and in the pass after,
-// the commit completes, and the normal deadline committed next brings normal maps back
+// A map that a deadline must cut: one map_abort, at the deadline, and no normal map_done
+task automatic meet_deadline_cut(int deadline, string pass_name);
+  meet_after(env.last_strobe_cycle + deadline + 300);
+  env.check(env.open_map.abort_cycles.size() == 1 && env.open_map.status != 1, $sformatf(
+            "deadline %0d, %s: %0d map_aborts, map_done in cycle %0d with status %0d",
+            deadline,
+            pass_name,
+            env.open_map.abort_cycles.size(),
+            env.open_map.done_cycle,
+            env.open_map.status
+            ));
+endtask
+
+// A map under the normal deadline: a normal map_done and no map_abort
+task automatic meet_deadline_kept(int deadline, string pass_name);
+  env.wait_map_done();
+  env.check(env.open_map.abort_cycles.size() == 0 && env.open_map.status == 1, $sformatf(
+            "deadline %0d, %s: %0d map_aborts, map_done in cycle %0d with status %0d",
+            deadline,
+            pass_name,
+            env.open_map.abort_cycles.size(),
+            env.open_map.done_cycle,
+            env.open_map.status
+            ));
+endtask
+
+// A deadline small enough to fall in the drain, the commit phase or the fixed sweep, committed
+// with table changes. The pass that commits it still runs under the normal deadline, and the
+// three passes after it are aborted, the last of them while it commits the normal deadline.
 task automatic test_meet_deadline_commit();
   int deadlines[$];
   env.cfg.strict_map_done = 0;
@@ -1347,40 +1373,55 @@ task automatic test_meet_deadline_commit();
   env.run_frames(3);
 
   foreach (deadlines[round]) begin
+    int deadline;
+    int stage;
     int misses;
+    int strobes;
     int unsigned value;
+    deadline = deadlines[round];
+    stage = 2 * round + 1;
     env.wait_map_done();
     env.read(RegCounter0 + 4 * CntDeadlineMiss, value);
     misses = value[15:0];
-    env.param_set(ParamDeadline, deadlines[round]);
-    meet_commit_stage(round + 1);
+    env.param_set(ParamDeadline, deadline);
+    meet_commit_stage(stage);
 
-    // The pass that commits the deadline, and the one after it
-    for (int pass = 0; pass < 2; pass++) begin
-      env.run_frames(1);
-      meet_after(env.last_strobe_cycle + deadlines[round] + 300);
-      env.check(env.open_map.abort_cycles.size() == 1 && env.open_map.status != 1, $sformatf(
-                "deadline %0d, %s: %0d map_aborts, map_done in cycle %0d with status %0d",
-                deadlines[round],
-                pass == 0 ? "pass that commits it" : "pass after it",
-                env.open_map.abort_cycles.size(),
-                env.open_map.done_cycle,
-                env.open_map.status
-                ));
-    end
+    // The pass that commits the deadline
+    env.run_frames(1);
+    meet_deadline_kept(deadline, "pass that commits it");
+    env.read(RegLiveDeadline, value);
+    env.check(value[15:0] == env.model.live_deadline(), $sformatf(
+              "LIVE_DEADLINE %0d after its commit phase, expected %0d",
+              value[15:0],
+              env.model.live_deadline()
+              ));
+
+    // More table changes, committed by the first pass under the small deadline
+    strobes = env.frames_seen;
+    meet_commit_stage(stage + 1);
+    env.check(env.frames_seen == strobes, $sformatf(
+              "deadline %0d: the second COMMIT was pushed after the strobe", deadline));
+    env.run_frames(1);
+    meet_deadline_cut(deadline, "first pass under it, with a commit phase");
+    env.run_frames(1);
+    meet_deadline_cut(deadline, "second pass under it, with no commit phase");
+
+    // The normal deadline again, committed by a pass that still runs under the small one
+    env.param_set(ParamDeadline, DeadlineReset * env.cfg.frame_words / 38880);
+    env.commit();
+    env.run_frames(1);
+    meet_deadline_cut(deadline, "pass that commits the normal deadline");
     env.read(RegCounter0 + 4 * CntDeadlineMiss, value);
-    env.check(value[15:0] == misses + 2, $sformatf(
-              "deadline %0d: DEADLINE_MISS went from %0d to %0d over two passes",
-              deadlines[round],
+    env.check(value[15:0] == misses + 3, $sformatf(
+              "deadline %0d: DEADLINE_MISS went from %0d to %0d over three passes under it",
+              deadline,
               misses,
               value[15:0]
               ));
-
-    // The normal deadline again, then the commit is read back
-    env.param_set(ParamDeadline, DeadlineReset * env.cfg.frame_words / 38880);
-    env.commit();
-    env.run_frames(3);
-    meet_commit_check(round + 1);
+    env.run_frames(1);
+    meet_deadline_kept(deadline, "pass after the normal deadline is live");
+    env.run_frames(2);
+    meet_commit_check(stage + 1);
     env.check_counters();
   end
   env.check_frame_reg();
