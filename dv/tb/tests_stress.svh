@@ -80,6 +80,9 @@ function automatic int stress_any_id(olv_stress_plan plan);
   return stress_table_id(plan);
 endfunction
 
+// Deadline of the pass in progress: the one live before its strobe, kept up by stress_watch
+int stress_pass_deadline = DeadlineReset;
+
 // Until the given cycle of the current frame; 0 when the frame ended first
 task automatic stress_wait_until(int offset, output bit reached);
   int frame;
@@ -407,7 +410,7 @@ task automatic stress_stall(olv_stress_plan plan);
   int stall_to;
   int ready;
   bit reached;
-  deadline = env.live_params.deadline;
+  deadline = stress_pass_deadline;
   if (deadline + 600 + stress_resync_cycles() > env.cfg.frame_words) begin
     stress_frame_events(plan, 1);
     return;
@@ -454,6 +457,10 @@ task automatic stress_short_deadline(olv_stress_plan plan);
   env.resync_deficits();
   env.param_set(ParamDeadline, plan.deadline);
   env.commit();
+
+  // The pass that commits a deadline still runs under the previous one
+  env.run_frames(1);
+  env.resync_deficits();
   env.run_frames(1);
   env.cfg.strict_map_done = 1;
 endtask
@@ -487,11 +494,32 @@ function automatic void stress_reset_value(output int unsigned addr, output int 
   endcase
 endfunction
 
+// A strobe in the sweeps or the pack abandons the pass, and the maps after it are held to the
+// invariants only until the reset that follows
+task automatic stress_early_strobe(olv_stress_plan plan);
+  int offset;
+  bit reached;
+  offset = $urandom_range(6 * env.cfg.num_tcont, 1);
+  if (env.maps.size() > 0 && env.maps[$].done_cycle > 0) begin
+    offset = $urandom_range(env.maps[$].done_cycle, 1);
+  end
+  env.cfg.strict_map_done = 0;
+  stress_wait_until(offset, reached);
+  env.force_strobe($urandom_range(20, 2));
+  $display("[%0d] early strobe after cycle %0d of frame %0d", env.now, offset,
+           env.current_frame());
+  repeat ($urandom_range(3, 1)) begin
+    env.run_frames(1);
+    stress_frame_events(plan, 1);
+  end
+  env.run_frames(1);
+endtask
+
 // Reset in a chosen phase of the pass: after a commit, in the fixed, assured or surplus sweep,
 // while records stream out, or under a stream of hints or records
 task automatic stress_reset(olv_stress_plan plan);
-  string phases[7] = '{"commit", "fixed sweep", "assured sweep", "surplus", "records", "hints",
-                       "anywhere"};
+  string phases[8] = '{"commit", "fixed sweep", "assured sweep", "surplus", "records", "hints",
+                       "anywhere", "frames after an early strobe"};
   int phase;
   int offset;
   int sweep;
@@ -505,7 +533,7 @@ task automatic stress_reset(olv_stress_plan plan);
 
   sweep = env.cfg.num_tcont;
   ready = env.cfg.ready_percent;
-  phase = $urandom_range(6, 0);
+  phase = $urandom_range(7, 0);
   offset = 0;
   case (phase)
     0: begin
@@ -531,7 +559,11 @@ task automatic stress_reset(olv_stress_plan plan);
       else stress_records(plan, 100);
       offset = int'(env.now - env.last_strobe_cycle) + $urandom_range(150, 1);
     end
-    default: offset = $urandom_range(env.cfg.frame_words - 1, 0);
+    6: offset = $urandom_range(env.cfg.frame_words - 1, 0);
+    default: begin
+      stress_early_strobe(plan);
+      offset = $urandom_range(env.cfg.frame_words - 1, 0);
+    end
   endcase
   stress_wait_until(offset, reached);
   hold = $urandom_range(20, 1);
@@ -544,13 +576,32 @@ task automatic stress_reset(olv_stress_plan plan);
   env.vif.rst_n = 1'b1;
   env.cfg.ready_percent = ready;
 
-  // Every port in the first cycle out of reset
+  // Every port in the first cycle out of reset. A write there is a command, which queues
+  // until initialization ends, a PLOAMu request, or a command argument.
   @(negedge env.vif.clk);
+  env.cfg.strict_map_done = 1;
   released = env.release_cycle;
   stress_reset_value(addr, value);
   item = new();
-  item.write = 0;
-  item.addr = addr;
+  item.write = ($urandom_range(2, 0) == 0);
+  if (item.write) begin
+    case ($urandom_range(2, 0))
+      0: begin
+        item.addr  = RegCmdOp;
+        item.wdata = $urandom_range(OpReadOnu, OpTcontSet);
+      end
+      1: begin
+        item.addr  = RegPloamReq;
+        item.wdata = $urandom_range(env.cfg.num_onu - 1, 0);
+      end
+      default: begin
+        item.addr  = RegCmdArg0 + 4 * $urandom_range(NumCmdArgs - 1, 0);
+        item.wdata = $urandom;
+      end
+    endcase
+  end else begin
+    item.addr = addr;
+  end
   env.apb.pending.push_back(item);
   if ($urandom_range(2, 0) != 0) env.force_strobe(2);
   else env.force_strobe(2 * env.cfg.num_tcont + 100 + $urandom_range(env.cfg.frame_words / 2, 0));
@@ -559,12 +610,17 @@ task automatic stress_reset(olv_stress_plan plan);
   if (env.cfg.co) env.hint(stress_any_id(plan), $urandom_range(4, 2), $urandom_range(500, 1));
   while (!item.done) @(negedge env.vif.clk);
   env.check(item.setup_cycle == released + 2, "APB access not in the first cycle out of reset");
-  env.check(item.rdata == value, $sformatf(
-            "register 0x%03x reads 0x%08x in the first cycle out of reset, expected 0x%08x",
-            addr,
-            item.rdata,
-            value
-            ));
+  if (!item.write) begin
+    env.check(item.rdata == value, $sformatf(
+              "register 0x%03x reads 0x%08x in the first cycle out of reset, expected 0x%08x",
+              addr,
+              item.rdata,
+              value
+              ));
+  end else begin
+    env.check(!item.pslverr, $sformatf(
+              "PSLVERR writing 0x%03x in the first cycle out of reset", item.addr));
+  end
 
   env.wait_init();
   env.wait_quiet_port();
@@ -575,18 +631,26 @@ endtask
 
 // ---------------------------------------------------------------- runs
 
-// With +watch=<Alloc-ID>, the model's state of that T-CONT after each pass, and the records of
-// each map as seen and as the model expected them. The process is forked in every run, so a
-// seed draws the same stimulus with and without the plusarg.
+// Keeps stress_pass_deadline and, with +watch=<Alloc-ID>, prints the model's state of that T-CONT
+// after each pass and the records of each map as seen and as the model expected them. The
+// process is forked in every run, so a seed draws the same stimulus with and without the plusarg.
 task automatic stress_watch();
   int alloc_id = -1;
   void'($value$plusargs("watch=%d", alloc_id));
   fork
     model_rec_t expected[$];
+    int live_deadline = DeadlineReset;
+    longint strobe_cycle = -1;
     forever begin
       olv_model_pkg::model_slot_t state;
       olv_model_pkg::model_tcont_conf_t conf;
       @(negedge env.vif.clk);
+      if (env.in_reset) live_deadline = DeadlineReset;
+      if (env.last_strobe_cycle != strobe_cycle) begin
+        strobe_cycle = env.last_strobe_cycle;
+        stress_pass_deadline = live_deadline;
+      end
+      live_deadline = env.live_params.deadline;
       if (alloc_id < 0 || !env.running || env.now != env.last_strobe_cycle + 1) continue;
       if (env.maps.size() > 0) begin
         foreach (env.maps[$].records[index]) begin
