@@ -293,9 +293,12 @@ strobe arrives during the commit phase, the commit sweep finishes first, so a co
 applied in part, and the next pass starts after it.
 
 A deadline before the end of the fixed sweep (in the drain, commit or fixed phase) lets the fixed
-sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass cut short by the deadline after the fixed sweep leaves the
-deficits and the resume pointer where the surplus rounds had taken them, which depends on cycle
-timing. They can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn). A pass
+sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass
+cut short by the deadline after the fixed sweep leaves every slot as far as its assured sweep and
+surplus rounds got, which depends on cycle timing. That covers the deficits and the resume
+pointer, which can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn), and
+also the assured-credit fractions, the hints consumed, the probes made (and so the poll ages) and
+the SHORTFALL count, which cannot. A pass
 abandoned by a strobe leaves each slot as far as its sweeps got. Records that its fixed sweep did
 not reach stay stored and are consumed two passes later, where they count in DROP_LATE. Maps after
 such a pass are bound by the invariants only.
@@ -681,7 +684,9 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
 * Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
   w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x). The one exception is
   the first slot visited by round 1 when the previous surplus pass ended by cutting that slot
-  (its turn is open) and its deficit is above 0: its allowance is the deficit alone.
+  (its turn is open) and its deficit is at least G: its allowance is the deficit alone. A cut
+  leaves at least G owed, so the deficit can only be below G there when a commit has raised G
+  since the cut, and the slot then takes an ordinary turn.
 
   * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
     becomes the slot after this one.
@@ -774,7 +779,10 @@ In the co build a hint names an Alloc-ID, an offset k and a word count. Accepted
 k from 2 to 4, it is stored for map n+k in one of four stores per slot, chosen by n+k modulo 4,
 replacing any hint there. Any other offset counts in HINT_REJECT and stores nothing. The assured
 sweep of map n+k consumes it (see `Assured sweep`_). ``hint_ready`` is high from the first strobe
-after initialization on, except for at most a few cycles under hint traffic at one per cycle. A hint's effect
+after initialization on, except in two cases. Under hint traffic at one per cycle it can fall for
+at most 8 cycles in a row. Allocation-status records are stored ahead of hints, so a run of
+records accepted one per cycle can hold ``hint_ready`` low for the whole run and at most 8 cycles
+after its last record. A hint is never held long enough to miss its target map. A hint's effect
 on the demand lasts until the next report reconciles it, so a hint that overshoots the later
 report leaves a demand of 0, never a negative one.
 
