@@ -331,9 +331,11 @@ module olv_sweep
     land_in.hint_words = hint_in.words;
 
     // A slot cut at the end of the last surplus pass is served its deficit alone when round 1
-    // comes back to it
+    // comes back to it. A deficit below the minimum grant is left only by a commit that raised
+    // the minimum grant since the cut, and such a slot takes an ordinary turn instead.
     land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == turn_slot) &&
-        (tc_rdata.state.deficit != '0);
+        (tc_rdata.state.deficit != '0) &&
+        (tc_rdata.state.deficit >= DeficitW'(sched.min_grant));
 
     if (mode == SweepFixed) begin
       land_in.state           = demand_state;

@@ -737,8 +737,10 @@ module tb;
 
       allowance = longint'(entry.state.deficit) + longint'(weight) * longint'(round_quantum);
 
-      // A slot cut at the end of the last surplus pass starts round 1 with its deficit alone
-      if (round_index == 0 && step == 0 && turn && entry.state.deficit != '0) begin
+      // A slot cut at the end of the last surplus pass starts round 1 with its deficit alone,
+      // unless a raised minimum grant has left that deficit below it
+      if (round_index == 0 && step == 0 && turn && entry.state.deficit != '0 &&
+          int'(entry.state.deficit) >= int'(sched.min_grant)) begin
         allowance = longint'(entry.state.deficit);
         reach.open_turns++;
       end
