@@ -985,6 +985,30 @@ module olv_cfg_cmd
   olv_cfg_cmd_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       model_count != 0 |-> head_cmd == model_queue[model_read]);
+
+  // Valid entries run from the head, and the tail follows them and any push in flight
+  olv_cfg_cmd_tail_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(tail) == (32'(head) + 32'(queue_count) + 32'(push_q)) % Depth);
+
+  olv_cfg_cmd_push_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_q |-> 32'(push_slot) == (32'(head) + 32'(queue_count)) % Depth);
+
+  for (genvar index = 0; index < Depth; index++) begin : g_run_check
+    olv_cfg_cmd_valid_run_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_valid[index] == ((index + Depth - 32'(head)) % Depth < 32'(queue_count)));
+  end
+
+  // The engine and the commit sweep work only on a head of their own kind
+  olv_cfg_cmd_engine_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state != EngIdle |-> head_valid && !head_commit && !commit_active && !commit_done);
+
+  olv_cfg_cmd_commit_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_active || commit_done |-> commit_pending && phase == PhCommit);
 `endif
 
 endmodule
