@@ -33,7 +33,8 @@ for file in "$list" "$exclusions"; do
 done
 
 timeout_s=${TEST_TIMEOUT:-600}
-rm -rf "$build"
+mkdir -p "$build"
+rm -rf "$build/data" "$build/logs" "$build/results" "$build/steps.txt"
 mkdir -p "$build/data" "$build/logs" "$build/results"
 problems=0
 
@@ -66,42 +67,98 @@ label_of() {
   esac
 }
 
-# One build per file list, several at a time
-kinds=$(for entry in "${entries[@]}"; do read -r kind _ <<< "${entry#known:}"; echo "$kind"; done \
-  | sort -u)
-threads=$(( jobs > 2 ? 2 : 1 ))
-
-build_one() {
-  local kind=$1 flist label
-  flist=$(flist_of "$kind")
-  label=$(label_of "$kind")
-  local log=$build/logs/build_$label.log
-  if [ -z "$flist" ] || [ ! -f "$flist" ]; then
-    echo "missing file list for $kind" > "$log"
-    echo "FAIL" > "$build/results/build_$label"
-  elif ! awk -f scripts/flist.awk "$flist" > "$build/$label.f" 2> "$log"; then
-    echo "FAIL" > "$build/results/build_$label"
-  elif verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --coverage-line --coverage-user --top-module tb -j "$threads" \
-      -Mdir "$build/$label.obj" -o sim -f "$build/$label.f" >> "$log" 2>&1; then
-    echo "PASS" > "$build/results/build_$label"
-  else
-    echo "FAIL" > "$build/results/build_$label"
-  fi
-  printf 'build %-28s %s\n' "$label" "$(cat "$build/results/build_$label")"
+kind_of() {
+  local kind
+  read -r kind _ <<< "${1#known:}"
+  echo "$kind"
 }
 
-start=$SECONDS
+# Order of work: the full-size testbenches hold the longest tests, then the largest sources
+rank_of() {
+  local flist
+  case "$1" in
+    sr | co) echo 0 ;;
+    *)
+      flist=$(flist_of "$1")
+      if [ -n "$flist" ] && [ -f "$flist" ]; then
+        # shellcheck disable=SC2046
+        echo $((1000000000 - $(awk -f scripts/flist.awk "$flist" 2> /dev/null \
+          | grep -v '^[+-]' | xargs cat 2> /dev/null | wc -c)))
+      else
+        echo 1000000000
+      fi
+      ;;
+  esac
+}
+
+kinds=$(for entry in "${entries[@]}"; do kind_of "$entry"; done | sort -u \
+  | while read -r kind; do echo "$(rank_of "$kind") $kind"; done | sort -n -s -k1,1 \
+  | awk '{print $2}')
+declare -A rank
+order=0
 for kind in $kinds; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  build_one "$kind" &
+  rank[$kind]=$order
+  order=$((order + 1))
 done
-wait
-echo "builds done in $((SECONDS - start)) s"
+
+threads=$(( jobs > 4 ? 3 : 1 ))
+
+step_time() {
+  echo "$1 $2" >> "$build/steps.txt"
+}
+
+# Initial blocks hold the test sequences. One of them can make a C++ function of tens of
+# thousands of lines that takes many minutes to optimize and then runs through once, so files
+# made mostly of initial-block code are compiled without optimization.
+initial_objects() {
+  local file
+  for file in "$1"/*.cpp; do
+    case "$file" in *__Slow.cpp | *__main.cpp) continue ;; esac
+    awk '
+      /^[A-Za-z].*\(.*\) \{$/ { initial = ($0 ~ /eval_initial__/); inside = 1; next }
+      /^}/ { inside = 0; next }
+      inside { lines++; if (initial) initial_lines++ }
+      END { exit !(lines > 0 && initial_lines >= 0.9 * lines) }
+    ' "$file" && basename "$file" .cpp | sed 's/$/.o/'
+  done
+}
+
+build_one() {
+  local kind=$1 flist label begin objects status=FAIL
+  begin=$SECONDS
+  flist=$(flist_of "$kind")
+  label=$(label_of "$kind")
+  local log=$build/logs/build_$label.log obj=$build/$label.obj
+  : > "$log"
+  if [ -z "$flist" ] || [ ! -f "$flist" ]; then
+    echo "missing file list for $kind" > "$log"
+  elif ! awk -f scripts/flist.awk "$flist" > "$build/$label.f" 2> "$log"; then
+    :
+  elif verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --coverage-line --coverage-user --top-module tb -Mdir "$obj" -o sim \
+      -f "$build/$label.f" >> "$log" 2>&1; then
+    objects=$(initial_objects "$obj" | tr '\n' ' ')
+    : > "$obj/initial.mk"
+    if [ -n "$objects" ]; then
+      {
+        echo "$objects: OPT_FAST = -O0"
+        echo "$objects: VK_PCH_I_FAST ="
+      } >> "$obj/initial.mk"
+    fi
+    echo "unoptimized: $objects" >> "$log"
+    if make -C "$obj" -f Vtb.mk -f initial.mk -j "$threads" sim >> "$log" 2>&1; then
+      status=PASS
+    fi
+  fi
+  echo "$status" > "$build/results/build_$label"
+  step_time $((SECONDS - begin)) "build $label"
+  printf 'build %-28s %s  %4d s\n' "$label" "$status" $((SECONDS - begin))
+}
 
 # Tests, each writing its own data file
 run_one() {
-  local index=$1 entry=$2 known=0 kind test seed plusargs label id log status note=
+  local index=$1 entry=$2 known=0 kind test seed plusargs label id log status note= begin
+  begin=$SECONDS
   if [[ $entry == known:* ]]; then
     known=1
     entry=${entry#known:}
@@ -113,6 +170,9 @@ run_one() {
     unit:*) ;;
     *) plusargs="+TEST=$test $plusargs" ;;
   esac
+  # Coverage runs every test from reset values. The always_comb assertions are not held off by
+  # reset, so random register contents can fire them at time 0 under Verilator.
+  plusargs=$(echo " $plusargs " | sed 's/ +random_init / /; s/^ *//; s/ *$//')
   id=${label}_${test}_s$seed
   log=$build/logs/$id.log
   if [ "$(cat "$build/results/build_$label" 2>/dev/null)" != PASS ]; then
@@ -123,7 +183,10 @@ run_one() {
     timeout "$timeout_s" "$build/$label.obj/sim" +verilator+seed+"$seed" \
       +verilator+coverage+file+"$build/data/$id.dat" $plusargs > "$log" 2>&1
     local rc=$?
-    if [ $rc -ne 0 ]; then
+    if [ $rc -eq 124 ]; then
+      status=FAIL
+      note="timed out after $timeout_s s"
+    elif [ $rc -ne 0 ]; then
       status=FAIL
       note="exit $rc"
     elif ! grep -qx 'PASS' "$log"; then
@@ -139,18 +202,50 @@ run_one() {
   # A known issue that cannot be built still fails the run
   [ $known -eq 1 ] && [ "$note" != "no build" ] && status=KNOWN-$status
   echo "$status" > "$build/results/test_$index"
-  printf '%-10s %s %s seed %s%s\n' "$status" "$kind" "$test" "$seed" "${note:+  ($note)}"
+  step_time $((SECONDS - begin)) "test $kind $test seed $seed"
+  printf '%-10s %s %s seed %s%s  %d s\n' "$status" "$kind" "$test" "$seed" "${note:+  ($note)}" \
+    $((SECONDS - begin))
 }
 
+# One queue: every build first, and each test as soon as its own build is done
+queue=()
+for kind in $kinds; do queue+=("build $kind"); done
+count=${#entries[@]}
+for ((index = 0; index < count; index++)); do
+  queue+=("${rank[$(kind_of "${entries[$index]}")]} $index")
+done
+tests=$(for ((position = order; position < ${#queue[@]}; position++)); do
+  echo "${queue[$position]}"
+done | sort -n -s -k1,1 | awk '{print $2}')
+queue=("${queue[@]:0:$order}")
+for index in $tests; do queue+=("test $index"); done
+
 start=$SECONDS
-index=0
-for entry in "${entries[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$index" "$entry" &
-  index=$((index + 1))
+while [ ${#queue[@]} -gt 0 ]; do
+  waiting=()
+  for task in "${queue[@]}"; do
+    read -r what item <<< "$task"
+    if [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; then
+      waiting+=("$task")
+      continue
+    fi
+    if [ "$what" = build ]; then
+      build_one "$item" &
+    else
+      label=$(label_of "$(kind_of "${entries[$item]}")")
+      if [ -f "$build/results/build_$label" ]; then
+        run_one "$item" "${entries[$item]}" &
+      else
+        waiting+=("$task")
+      fi
+    fi
+  done
+  queue=("${waiting[@]}")
+  [ ${#queue[@]} -gt 0 ] && wait -n
 done
 wait
-echo "tests done in $((SECONDS - start)) s"
+index=$count
+echo "builds and tests done in $((SECONDS - start)) s"
 
 passed=0
 failed=0
@@ -422,5 +517,8 @@ if ! verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/m
   echo "coverage: annotation failed, see $build/logs/annotate.log" >&2
   problems=1
 fi
+
+echo "slowest steps:"
+sort -n -r "$build/steps.txt" | head -5 | awk '{ printf "  %5d s  ", $1; $1 = ""; print substr($0, 2) }'
 
 [ $problems -eq 0 ]
