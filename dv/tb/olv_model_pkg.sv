@@ -763,6 +763,28 @@ package olv_model_pkg;
       end
     endfunction
 
+    // A fallback map came from a pass that the deadline may have cut after the fixed sweep, so
+    // each slot got as far as the assured sweep and the surplus rounds went. The test reads back
+    // the deficits and the resume pointer. What the assured sweep counted becomes slack and each
+    // hint it consumed may still be stored. When a slot's assured fraction, poll age or demand
+    // depends on how far the pass went, later maps are held to the invariants only, until a reset.
+    function void cut_in_sweeps();
+      foreach (assured_events[index]) begin
+        if (counters[assured_events[index].index] > 0) counters[assured_events[index].index]--;
+        add_slack(assured_events[index].index);
+      end
+      assured_events.delete();
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        model_slot_t early = fixed_state[slot];
+        model_slot_t full = slot_state[slot];
+        if (pass_hint[slot].valid) ghost_hint[slot] = pass_hint[slot];
+        if (early.assured_fraction != full.assured_fraction || early.poll_age != full.poll_age ||
+            early.demand != full.demand) begin
+          abandoned = 1;
+        end
+      end
+    endfunction
+
     // A strobe abandoned the pass somewhere in its sweeps. Each slot may or
     // may not have been reached, so what the sweeps counted becomes slack,
     // and each record or hint they consumed may still be stored.
@@ -1130,8 +1152,10 @@ package olv_model_pkg;
         int extras = extras_of(slot);
         int words;
 
-        // The slot cut last time is served what it was owed, and no more
-        if (open_turn && slot_state[slot].deficit > 0) allowance = slot_state[slot].deficit;
+        // The slot cut last time is served what it was owed, and no more. A commit that raised
+        // the minimum grant since the cut can leave less than that owed, and the slot then takes
+        // an ordinary turn.
+        if (open_turn && slot_state[slot].deficit >= min_grant) allowance = slot_state[slot].deficit;
         want = min2(allowance, min2(demand_left, max_left));
 
         if (want + extras <= room) begin
