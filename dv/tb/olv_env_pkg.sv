@@ -325,6 +325,7 @@ package olv_env_pkg;
     longint strobe_cycle;
     int done_cycle = -1;
     int first_record_cycle = -1;
+    int first_offer_cycle = -1;
     int abort_cycles[$];
     int deadline;
     bit predictable;
@@ -496,6 +497,8 @@ package olv_env_pkg;
     int status_frame[int];
     int hint_ready_low = 0;
     int hint_ready_low_longest = 0;
+    bit hint_ready_reported = 0;
+    longint last_status_cycle = -1000;
     longint quiet_port_done = 0;
     bit hold_inputs = 0;
     bit verbose = 0;
@@ -680,6 +683,7 @@ package olv_env_pkg;
       abort_due = -1;
       abort_optional = -1;
       deadline_aborted = 0;
+      last_status_cycle = -1000;
 
       // A map that ended before the reset is still sent by the framer at the next strobe
       if (open_map != null && open_map.done_cycle < 0) open_map.status = 0;
@@ -794,6 +798,10 @@ package olv_env_pkg;
       model_rec_t record;
       offset = int'(now - last_strobe_cycle);
 
+      if (vif.rec_valid === 1'b1 && open_map != null && open_map.first_offer_cycle < 0 &&
+          open_map.done_cycle < 0 && !deadline_aborted && !strobe) begin
+        open_map.first_offer_cycle = offset;
+      end
       if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) begin
         record.alloc_id = vif.rec_alloc_id;
         record.start = vif.rec_start;
@@ -863,6 +871,13 @@ package olv_env_pkg;
       end
       open_map.status = status;
       open_map.done_cycle = offset;
+
+      // Records are offered only in the pack, so one offered by the deadline shows that the
+      // sweeps had ended. Without one the deadline may have cut them.
+      if (status == 2 && (open_map.first_offer_cycle < 0 ||
+                          open_map.first_offer_cycle > open_map.deadline)) begin
+        model.cut_in_sweeps();
+      end
       if (offset > map_cycles_highest) map_cycles_highest = offset;
       open_map.records = downstream.collected;
       downstream.collected.delete();
@@ -967,6 +982,7 @@ package olv_env_pkg;
       model.status(block_frame, vif.st_alloc_id, vif.st_frame, vif.st_dbru, vif.st_bufocc,
                    vif.st_crc_fail, vif.st_words);
       status_frame[int'(vif.st_alloc_id)] = block_frame;
+      last_status_cycle = now;
       if (verbose) begin
         $display(
             "[%0d] status record: Alloc-ID %0d, frame %0d, DBRu %b, occupancy %0d, CRC fail %b, %0d words, cycle %0d of frame %0d",
@@ -975,14 +991,23 @@ package olv_env_pkg;
       end
     endfunction
 
+    // hint_ready may stay low past the limit only while status records keep coming, and for at
+    // most the limit after the last of them. Each low spell is reported once.
     function void sample_hint_port();
       if (vif.hint_ready === 1'b1 || !running || in_reset) begin
         hint_ready_low = 0;
+        hint_ready_reported = 0;
       end else if (init_known) begin
         hint_ready_low++;
         if (hint_ready_low > hint_ready_low_longest) hint_ready_low_longest = hint_ready_low;
-        if (cfg.co && hint_ready_low == cfg.hint_ready_low_max + 1) begin
-          error($sformatf("hint_ready low for more than %0d cycles", cfg.hint_ready_low_max));
+        if (cfg.co && !hint_ready_reported && hint_ready_low > cfg.hint_ready_low_max &&
+            now - last_status_cycle > cfg.hint_ready_low_max) begin
+          error($sformatf(
+                "hint_ready low for %0d cycles, %0d cycles after the last status record",
+                hint_ready_low,
+                now - last_status_cycle
+                ));
+          hint_ready_reported = 1;
         end
       end
       if (vif.hint_valid === 1'b1 && vif.hint_ready === 1'b1) begin
@@ -1041,11 +1066,11 @@ package olv_env_pkg;
         if (item.addr == RegMapCycles) map_cycles_highest = 0;
         if (item.addr == RegIrqStatus) begin
           foreach (irq_base[index]) begin
-            if (item.wdata[index]) irq_base[index] = model.counter(index);
+            if (item.wdata[index]) irq_base[index] = counted(index);
           end
         end
         if (item.addr >= RegCounter0) begin
-          counter_base[(item.addr-RegCounter0)/4] = model.counter((item.addr - RegCounter0) / 4);
+          counter_base[(item.addr-RegCounter0)/4] = counted((item.addr - RegCounter0) / 4);
         end
       end
     endfunction
@@ -1325,6 +1350,17 @@ package olv_env_pkg;
 
     // ---------------------------------------------------------------- register checks
 
+    // The block counts a deadline miss at its map_abort and a fallback map at its map_done, and
+    // the model only at the next strobe
+    function int counted(int index);
+      int ahead = 0;
+      if (running && open_map != null) begin
+        if (index == CntDeadlineMiss && open_map.abort_cycles.size() > 0) ahead = 1;
+        if (index == CntFallback && open_map.done_cycle >= 0 && open_map.status == 2) ahead = 1;
+      end
+      return model.counter(index) + ahead;
+    endfunction
+
     // A counter may lie above the model's count by the model's slack, the events that an
     // abandoned pass may or may not have counted
     task check_counters();
@@ -1334,7 +1370,7 @@ package olv_env_pkg;
         int expected;
         int highest;
         read(RegCounter0 + 4 * index, value);
-        expected = model.counter(index) - counter_base[index];
+        expected = counted(index) - counter_base[index];
         highest  = expected + model.counter_slack(index);
         if (highest > WordMax) highest = WordMax;
         if (highest == expected) begin
@@ -1352,7 +1388,7 @@ package olv_env_pkg;
     task clear_counter(int index);
       wait_quiet_point();
       write(RegCounter0 + 4 * index, 0);
-      counter_base[index] = model.counter(index);
+      counter_base[index] = counted(index);
       release_inputs();
     endtask
 
@@ -1452,7 +1488,7 @@ package olv_env_pkg;
       wait_quiet_point();
       read(RegIrqStatus, value);
       foreach (irq_base[index]) begin
-        if (model.counter(index) != irq_base[index]) expected[index] = 1;
+        if (counted(index) != irq_base[index]) expected[index] = 1;
         else if (model.counter_slack(index) > 0) expected[index] = value[index];
       end
       check(value[NumCounters-1:0] == expected[NumCounters-1:0], $sformatf(
