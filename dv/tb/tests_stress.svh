@@ -80,9 +80,6 @@ function automatic int stress_any_id(olv_stress_plan plan);
   return stress_table_id(plan);
 endfunction
 
-// Deadline of the pass in progress: the one live before its strobe, kept up by stress_watch
-int stress_pass_deadline = DeadlineReset;
-
 // Until the given cycle of the current frame; 0 when the frame ended first
 task automatic stress_wait_until(int offset, output bit reached);
   int frame;
@@ -307,23 +304,6 @@ endtask
 
 // ---------------------------------------------------------------- events and frames
 
-// A larger minimum grant goes live only in a pass that starts with no open turn. An open turn
-// serves the deficit alone, which may then be below the new minimum grant, and the
-// specification's surplus rules and its minimum-grant rule disagree on that grant. With
-// +min_grant_any the change is staged like any other.
-task automatic stress_raise_min_grant(int value, bit commits);
-  if ($test$plusargs("min_grant_any")) begin
-    env.param_set(ParamMinGrant, value);
-    return;
-  end
-  if (!commits || env.commit_armed || env.model.resume_turn_open() ||
-      env.downstream.next_strobe - env.now < 300) begin
-    return;
-  end
-  env.param_set(ParamMinGrant, value);
-  env.commit();
-endtask
-
 // One event under traffic. Without commits, the tables change in their shadow copies only.
 task automatic stress_event(olv_stress_plan plan, bit commits);
   int status;
@@ -348,11 +328,7 @@ task automatic stress_event(olv_stress_plan plan, bit commits);
         default: value = plan.deadline - $urandom_range(plan.deadline / 8, 0);
       endcase
       if (env.verbose) $display("[%0d] parameter %0d set to %0d", env.now, parameter_index, value);
-      if (parameter_index == ParamMinGrant && value > env.shadow_params.min_grant) begin
-        stress_raise_min_grant(value, commits);
-      end else begin
-        env.param_set(parameter_index, value);
-      end
+      env.param_set(parameter_index, value);
     end
     7, 8, 9: if (commits) env.commit();
     10: env.quiet_port($urandom_range(15, 0), stress_quiet_words(plan));
@@ -410,7 +386,8 @@ task automatic stress_stall(olv_stress_plan plan);
   int stall_to;
   int ready;
   bit reached;
-  deadline = stress_pass_deadline;
+  if (env.open_map == null) return;
+  deadline = env.open_map.deadline;
   if (deadline + 600 + stress_resync_cycles() > env.cfg.frame_words) begin
     stress_frame_events(plan, 1);
     return;
@@ -432,9 +409,10 @@ task automatic stress_stall(olv_stress_plan plan);
   stress_frame_events(plan, 1, int'(env.now - env.last_strobe_cycle));
 endtask
 
-// A deadline in the fixed sweep for a few frames, with the deficits read back after each. A
-// deadline in the assured sweep or the surplus rounds leaves poll ages and assured fractions that
-// depend on cycle timing and cannot be read back, so we draw one only with +sweep_deadline.
+// A deadline in the fixed sweep for a few frames, with the deficits read back after each. With
+// +sweep_deadline it may also fall in the assured sweep, the surplus rounds or the pack. A cut
+// there can leave assured fractions, poll ages and demands that depend on cycle timing, and the
+// model then holds the maps to the invariants only, so we end such a spell with a reset.
 task automatic stress_short_deadline(olv_stress_plan plan);
   int frames;
   int deadline;
@@ -459,13 +437,29 @@ task automatic stress_short_deadline(olv_stress_plan plan);
   env.commit();
 
   // The pass that commits a deadline still runs under the previous one
-  env.run_frames(1);
-  env.resync_deficits();
-  env.run_frames(1);
+  repeat (3) begin
+    env.run_frames(1);
+    if (env.open_map.deadline == plan.deadline) break;
+    env.resync_deficits();
+  end
+  if (env.model.abandoned) stress_renew(plan);
+  env.check(env.open_map.deadline == plan.deadline, $sformatf(
+            "pass after the restored deadline runs under %0d", env.open_map.deadline));
   env.cfg.strict_map_done = 1;
 endtask
 
 // ---------------------------------------------------------------- resets
+
+// A reset of the block and provisioning from scratch, so the model knows all state again
+task automatic stress_renew(olv_stress_plan plan);
+  $display("[%0d] reset after a deadline cut left state to cycle timing", env.now);
+  env.reset_dut($urandom_range(20, 1));
+  env.wait_quiet_port();
+  env.wait_hints();
+  plan.irq_enable = 0;
+  stress_provision(plan);
+  env.run_frames(2);
+endtask
 
 // A register that reads a value the reset defines, and that value
 function automatic void stress_reset_value(output int unsigned addr, output int unsigned value);
@@ -631,26 +625,18 @@ endtask
 
 // ---------------------------------------------------------------- runs
 
-// Keeps stress_pass_deadline and, with +watch=<Alloc-ID>, prints the model's state of that T-CONT
-// after each pass and the records of each map as seen and as the model expected them. The
-// process is forked in every run, so a seed draws the same stimulus with and without the plusarg.
+// With +watch=<Alloc-ID>, prints the model's state of that T-CONT after each pass and the records
+// of each map as seen and as the model expected them. The process is forked in every run, so a
+// seed draws the same stimulus with and without the plusarg.
 task automatic stress_watch();
   int alloc_id = -1;
   void'($value$plusargs("watch=%d", alloc_id));
   fork
     model_rec_t expected[$];
-    int live_deadline = DeadlineReset;
-    longint strobe_cycle = -1;
     forever begin
       olv_model_pkg::model_slot_t state;
       olv_model_pkg::model_tcont_conf_t conf;
       @(negedge env.vif.clk);
-      if (env.in_reset) live_deadline = DeadlineReset;
-      if (env.last_strobe_cycle != strobe_cycle) begin
-        strobe_cycle = env.last_strobe_cycle;
-        stress_pass_deadline = live_deadline;
-      end
-      live_deadline = env.live_params.deadline;
       if (alloc_id < 0 || !env.running || env.now != env.last_strobe_cycle + 1) continue;
       if (env.maps.size() > 0) begin
         foreach (env.maps[$].records[index]) begin
