@@ -133,3 +133,51 @@ worked on the reference of the unit test and on the top-level model before the r
      - high
      - One quantum per pass, from the weight sum of round 1, used by every round.
      - ``round_caps``
+
+Later, the tests written for requests that meet on one resource and the long random tests found
+six more cases. The first three were faults of the RTL against the specification as it stood.
+The other three were gaps in the specification, which now settles them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A QUIET_REQ written in the last cycle of a frame reached the window table after the strobe,
+       so its window was counted from the next frame and covered one map too late.
+     - medium
+     - The register block passes the request on in its access phase, unregistered, as the port
+       does.
+     - ``meet_quiet_edge``
+   * - A ``map_done`` in the strobe's own cycle closed the map, so no ``map_abort`` followed and
+       MAP_LOST did not count.
+     - medium
+     - The emitter treats cycle 0 of the frame as the strobe cycle: a map still open there is lost
+       and aborted in cycle 1.
+     - ``meet_strobe_done``
+   * - A deadline of one cycle never fired, and a deadline of two or three cycles depended on when
+       the commit phase changed it.
+     - medium
+     - The map is open from the strobe, and each pass latches the deadline that is live at its
+       strobe. A committed deadline takes effect one pass later.
+     - ``meet_deadline_commit``
+   * - Status records one per cycle hold ``hint_ready`` low for as long as they arrive, because
+       they are stored ahead of hints; the specification promised a few cycles.
+     - low
+     - Records keep their priority, since a dropped record costs more than a late hint. The
+       specification bounds the low spell by the run of records plus 8 cycles.
+     - ``stress_random`` (co)
+   * - A commit that raised the minimum grant after a cut left the open turn's deficit below it,
+       and the open turn then granted less than the minimum grant.
+     - medium
+     - An open turn whose deficit is below the minimum grant takes an ordinary turn.
+     - ``stress_random``, ``sweep_basic`` unit test
+   * - A deadline in the assured sweep or the surplus rounds leaves credit fractions, consumed
+       hints, probes and the SHORTFALL count to cycle timing, beyond the deficits and resume
+       pointer that the specification named.
+     - low
+     - The specification names all of this state. None of it breaks an invariant.
+     - ``stress_random`` with ``+sweep_deadline``
