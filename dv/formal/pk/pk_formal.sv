@@ -401,13 +401,11 @@ module pk_formal
     rec_held <= rec;
   end
 
-  // Properties in four groups, one per safety task, so that the runs go in parallel; the bounded
-  // liveness run leaves them out to go deeper
+  // Properties; the bounded liveness run leaves them out to go deeper
 `ifndef PK_FORMAL_LIVE
   always @(posedge clk) begin
     if (rst_n) begin
-`ifdef PK_FORMAL_RECORD
-      // Each record is the next one of the packing
+      // Each record is the next one of the packing, with its StartTime
       if (take) begin
         assert (!exp_first || later_any);
         assert (rec.alloc_id == {sym_tag[exp_slot], exp_slot});
@@ -415,17 +413,9 @@ module pk_formal
         assert (rec.dbru == exp_dbru);
         assert (rec.ploam == (exp_first && exp_charged));
         assert (rec.profile == sym_profile[exp_onu]);
-      end
-`endif
-
-`ifdef PK_FORMAL_START
-      // and starts at its StartTime
-      if (take) begin
         assert (rec.start == exp_start);
       end
-`endif
 
-`ifdef PK_FORMAL_PLACE
       // Never overlapping, in the frame, each ONU in one contiguous burst
       if (take) begin
         assert (rec.grant != '0);
@@ -436,9 +426,7 @@ module pk_formal
         assert (!any || !exp_first || exp_onu > last_onu);
       end
       assert (32'(count) <= Slots);
-`endif
 
-`ifdef PK_FORMAL_ACCESS
       // Done exactly after the last record of the last burst
       if (pack_done) begin
         assert (active && !flush);
@@ -460,7 +448,6 @@ module pk_formal
       if (hold) begin
         assert (rec_valid && rec == rec_held);
       end
-`endif
 
       // Reachable: full walks of both kinds, a walk behind a quiet prefix, a stalled record
       cover (pack_done && 32'(count) == Slots && !fallback);
