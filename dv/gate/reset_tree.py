@@ -46,7 +46,7 @@ def trace(net, drivers, aliases, inverters):
         kind, _, pins = cell
         if kind.startswith(("BUF", "HB")) and "A" in pins:
             net = pins["A"]
-        elif inverters and kind.startswith("INV") and "A" in pins:
+        elif inverters and kind.startswith(("INV", "CKINV")) and "A" in pins:
             net = pins["A"]
             inversions += 1
         else:
