@@ -149,7 +149,9 @@ each round at the resume pointer, and after each round decides from the room and
 sum whether another one runs. The sweep engine ends the rounds at the first slot that the room
 cuts: the resume pointer stays on that slot, and its turn stays open, so that the next pass serves
 its remaining deficit before anyone gets a new quantum. A cut always leaves at least one minimum
-grant owed, so the open turn never has to grant less than the minimum grant.
+grant owed, so the open turn never has to grant less than the minimum grant. Only a commit that
+raises the minimum grant after the cut can leave the deficit below it, and the slot then takes an
+ordinary turn.
 
 We got here in three steps, each forced by a failing fairness test. With the quantum sized from
 the room left and the pointer moved past the cut slot, a slot near the end of the ring was cut
@@ -167,6 +169,12 @@ registered read data. It keeps the StartTime cursor. The emitter forwards the re
 backpressure, counts them and closes the map. In the fallback phase the packer runs the same walk
 from the fixed-sweep heads over the fixed-sweep parts only.
 
+The emitter opens the map at the strobe and latches the deadline that is live then, because a
+deadline of one cycle must be watched before the commit phase could change it. It takes cycle 0
+of the frame as the strobe cycle: a map still open there, even one whose ``map_done`` falls in
+that cycle, is lost and aborted in cycle 1. A deadline abort comes in cycle D+1, so the two never
+meet.
+
 Configuration
 -------------
 
@@ -174,7 +182,9 @@ The command queue holds a few entries. A COMMIT pushed before a strobe is armed 
 drain phase the command engine runs until the last armed COMMIT is at the head of the queue, and
 the commit sweep then copies every shadow entry to live, resetting the state of any slot whose
 identity changed. The live profile overheads and scheduler parameters are flip-flops copied in
-the commit phase's first cycle.
+the commit phase's first cycle. A QUIET_REQ write goes to the quiet-window table in its access
+phase without a register in between, so that it belongs to the frame of that cycle, as a request
+from the activation manager's port does.
 
 The PLOAMu table holds a few ONU requests in flip-flops. Requests are armed at a strobe, charged
 by the sweep engine when an ONU's burst opens and removed at the next strobe once a map that
