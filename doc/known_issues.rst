@@ -49,9 +49,9 @@ time of writing, so no test is listed.
      - The grant logic is combinational and its checks are not held off by reset, so random
        register values ahead of reset can break them. The simulator used by ``make test`` runs the
        ``+random_init`` tests cleanly; the coverage run starts those tests from reset values.
-   * - ``make coverage`` takes about 11 minutes on 8 cores under load
+   * - ``make coverage`` takes about 7.5 minutes on 8 cores
      - Most of it is compiling the testbench, whose test sequences become very large functions.
-       The run is in CI.
+       The run is in CI, whose whole run took 16.5 minutes.
    * - Two planted faults (M12, M13) now apply to another line with the same text
      - Edits after the draw moved the drawn line, and the script picks the nearest line with the
        same text. Both faults are proved equivalent where they now land; the drawn lines were not

@@ -65,11 +65,14 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
-| `make formal` | the bounded proofs under `dv/formal/` |
+| `make formal` | the proofs under `dv/formal/` |
 | `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
+| `make pnr` | layout of the sr build (`PNR_BUILD=co` for co) through detailed route, its checks, and the proof that the routed netlist equals the RTL |
+| `make equiv` | the proof that each build's synthesized netlist equals the RTL |
+| `make gate` | the sr netlist through one top-level test and a reset check from unknown state |
 
-CI runs `make lint`, `make test`, `make elab`, `make mutants` and `make formal` through
-`.ci/run`. The tools behind these targets and their versions are listed in
+CI runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`
+through `.ci/run`. The layout, equivalence and gate-level runs are outside CI. The tools behind these targets and their versions are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -86,12 +89,23 @@ missed.
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
 | Surplus of each T-CONT over 64 overloaded frames | within one quantum of its weighted share | 0.93 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 25,935, co 27,466 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner | not negative | sr +127.0 ps, co +49.6 ps | `make synth` |
-| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.5% branches, one unit test timed out | `make coverage` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 25,996, co 27,134 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +38.9 ps, co +83.5 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 34,129 of 34,129 and 0, co 37,303 of 37,303 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +644.2 and +55.1 ps, co +535.7 and +64.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,328.3 and +4.4 ps, co +1,346.3 and +9.8 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make equiv` |
+| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes, 40,243 cycles without an unknown control output | `make gate` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.5% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 22 killed, 8 proved equivalent, none waived | `make mutants` |
 
 Under plain overload the first surplus round already fills the frame, so the map is done early.
 The second row caps all but 24 T-CONTs just above their guarantee, so that four full surplus
-sweeps run, which is the longest pass the rules allow. The slack is the synthesis estimate before placement; the design has not
-been placed and routed yet.
+sweeps run, which is the longest pass the rules allow. The layout figures are for the whole block
+at 50% core utilisation (sr 230.5 um square with 33 SRAM macros, co 276.3 um square with 49), after
+detailed route, with the macros' single timing view at both corners. The cell counts after layout
+(sr 31,728, co 34,226) include the buffers added by timing and hold repair.
+
+The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
+and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
+to depth 30), each at small sizes and each with cover checks.
