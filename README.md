@@ -78,8 +78,9 @@ through `.ci/run`. The layout, equivalence and gate-level runs are outside CI. T
 ## Measured results
 
 Each figure was measured by the command in its row, at full size (1,024 T-CONTs, 256 ONUs,
-38,880-word frames), seed 1. The test prints it on a `FIGURE` line and fails when the target is
-missed.
+38,880-word frames), seed 1. The tests print theirs on a `FIGURE` line and fail when the target is
+missed. `make pnr`, `make equiv`, `make gate`, `make coverage` and `make mutants` fail on a miss as
+well; `make synth` only reports its figures, which are read against the targets here.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
