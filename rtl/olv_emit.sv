@@ -203,16 +203,13 @@ module olv_emit
   end
 
   // Map of the pass still owed: from the sequencer's strobe to map_done or map_abort
-  logic              check_owed;
-  logic [CycleW-1:0] check_deadline;
+  logic check_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_owed     <= 1'b0;
-      check_deadline <= '0;
+      check_owed <= 1'b0;
     end else if (strobe) begin
-      check_owed     <= 1'b1;
-      check_deadline <= sched.deadline;
+      check_owed <= 1'b1;
     end else if (map_done || map_abort || strobe_cycle) begin
       check_owed <= 1'b0;
     end
@@ -221,7 +218,7 @@ module olv_emit
   // With no map_done by cycle D, map_abort comes in cycle D + 1
   olv_emit_abort_by_deadline_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_owed |-> 32'(cycle) <= 32'(check_deadline) + 1);
+      check_owed |-> 32'(cycle) <= 32'(pass_deadline) + 1);
 
   assign rec_end = (WordW + 1)'(rec.start) + (WordW + 1)'(rec.grant);
 
