@@ -361,6 +361,15 @@ package olv_model_pkg;
       if (index != NoCounter && slack[index] < CounterLimit) slack[index]++;
     endfunction
 
+    // Counted events that may not have happened after all become slack
+    function void events_to_slack(ref model_event_t events[$]);
+      foreach (events[index]) begin
+        if (counters[events[index].index] > 0) counters[events[index].index]--;
+        add_slack(events[index].index);
+      end
+      events.delete();
+    endfunction
+
     function bit eligible(int slot);
       model_tcont_conf_t conf = live_tcont[slot];
       return conf.valid && live_onu[conf.onu].active;
@@ -769,11 +778,7 @@ package olv_model_pkg;
     // hint it consumed may still be stored. When a slot's assured fraction, poll age or demand
     // depends on how far the pass went, later maps are held to the invariants only, until a reset.
     function void cut_in_sweeps();
-      foreach (assured_events[index]) begin
-        if (counters[assured_events[index].index] > 0) counters[assured_events[index].index]--;
-        add_slack(assured_events[index].index);
-      end
-      assured_events.delete();
+      events_to_slack(assured_events);
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_slot_t early = fixed_state[slot];
         model_slot_t full = slot_state[slot];
@@ -790,16 +795,8 @@ package olv_model_pkg;
     // and each record or hint they consumed may still be stored.
     function void abandon_pass();
       abandoned = 1;
-      foreach (pass_events[index]) begin
-        if (counters[pass_events[index].index] > 0) counters[pass_events[index].index]--;
-        add_slack(pass_events[index].index);
-      end
-      foreach (assured_events[index]) begin
-        if (counters[assured_events[index].index] > 0) counters[assured_events[index].index]--;
-        add_slack(assured_events[index].index);
-      end
-      pass_events.delete();
-      assured_events.delete();
+      events_to_slack(pass_events);
+      events_to_slack(assured_events);
       for (int slot = 0; slot < num_tcont; slot++) begin
         if (pass_record[slot].valid) begin
           ghost_record[slot] = pass_record[slot];
@@ -1155,7 +1152,8 @@ package olv_model_pkg;
         // The slot cut last time is served what it was owed, and no more. A commit that raised
         // the minimum grant since the cut can leave less than that owed, and the slot then takes
         // an ordinary turn.
-        if (open_turn && slot_state[slot].deficit >= min_grant) allowance = slot_state[slot].deficit;
+        if (open_turn && slot_state[slot].deficit >= min_grant)
+          allowance = slot_state[slot].deficit;
         want = min2(allowance, min2(demand_left, max_left));
 
         if (want + extras <= room) begin
