@@ -24,7 +24,6 @@ package olv_usrx_pkg;
   localparam int unsigned ByteCountW = 3;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
-  localparam int unsigned CounterW = 32;
 
   // RS(248,216) over GF(2^8)
   localparam int unsigned SymW = 8;
@@ -57,6 +56,7 @@ package olv_usrx_pkg;
     int unsigned ploam_depth;
     int unsigned buf_depth;
     int unsigned ring_depth;
+    int unsigned counter_w;
   } usrx_config_t;
 
   localparam usrx_config_t UsrxDefaultConfig = '{
@@ -66,7 +66,8 @@ package olv_usrx_pkg;
       token_depth: 16,
       ploam_depth: 4,
       buf_depth: 512,
-      ring_depth: 4
+      ring_depth: 4,
+      counter_w: 32
   };
 
   // Burst descriptor from the upstream scheduler, one per allocation
