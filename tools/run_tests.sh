@@ -4,7 +4,7 @@
 #   run_tests.sh [--build DIR] [--jobs N] [--sim poppy|verilator] [--stubs DIR] --list FILE
 #   run_tests.sh [...] --one KIND TEST SEED [PLUSARGS]
 #
-# A list line is "<kind> <test> <seed> [plusargs]", kind sr, co, sr_small, co_small or
+# A list line is "<kind> <test> <seed> [plusargs]", kind sr, co, sr_small, co_small, usrx or
 # unit:<file list>, optionally behind "known:". The plusarg +random_init starts the design from
 # random register and memory contents. A test passes when the simulator exits 0 and its log holds a line "PASS".
 
@@ -65,7 +65,7 @@ fi
 
 run_one() {
   local index=$1 entry=$2
-  local known=0 kind test seed plusargs flist top label id log status note=
+  local known=0 kind test seed plusargs flist top label id log status note= design=olv_dba
   if [[ $entry == known:* ]]; then
     known=1
     entry=${entry#known:}
@@ -78,6 +78,13 @@ run_one() {
       flist=dv/tb/tb_$kind.f
       top=tb
       label=$kind
+      plusargs="+TEST=$test $plusargs"
+      ;;
+    usrx)
+      flist=dv/usrx/tb/tb.f
+      top=tb
+      label=usrx
+      design=olv_usrx
       plusargs="+TEST=$test $plusargs"
       ;;
     unit:*)
@@ -108,7 +115,7 @@ run_one() {
     local init_poppy= init_verilator=
     if [[ " $plusargs " == *" +random_init "* ]]; then
       plusargs=$(echo " $plusargs " | sed 's/ +random_init / /')
-      init_poppy="--two-state=random:$seed --two-state-module olv_dba"
+      init_poppy="--two-state=random:$seed --two-state-module $design"
       init_verilator="+verilator+rand+reset+2"
     fi
     if [ "$sim" = poppy ]; then
