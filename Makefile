@@ -3,6 +3,7 @@
 # The commands of the simulator and of synthesis sit in tools/flow.mk; see tools/README.rst.
 
 BUILD   ?= build
+BLOCK   ?= dba
 VARIANT ?=
 TEST    ?=
 SEED    ?= 1
@@ -11,15 +12,35 @@ STUBS   ?=
 JOBS    ?= $(shell nproc)
 REGRESS ?= dv/regress.list
 
-TOP    ?= olv_dba
-BUILDS := sr co
 LISTS  := $(BUILD)/lists
+
+# Each block has its own top, builds, file lists, lint waivers and constraints
+ifeq ($(BLOCK),dba)
+TOP         ?= olv_dba
+BUILDS      := sr co
+FILE_LISTS  := rtl/olv_sr.f rtl/olv_co.f rtl/olv_syn.f
+SYN_LIST    := $(LISTS)/olv_syn.f
+LINT_CONFIG := rtl/olv_lint.vlt
+SDC         := syn/olv_dba.sdc
+MUTANT_TABLE := dv/mutants/table.tsv
+else ifeq ($(BLOCK),usrx)
+TOP         := olv_usrx
+BUILDS      := usrx
+FILE_LISTS  := rtl/usrx/olv_usrx.f rtl/usrx/olv_usrx_syn.f
+SYN_LIST    := $(LISTS)/olv_usrx_syn.f
+LINT_CONFIG := rtl/usrx/olv_usrx_lint.vlt
+SDC         := syn/usrx/olv_usrx.sdc
+MUTANT_TABLE := dv/usrx/mutants/table.tsv
+else
+$(error BLOCK must be dba or usrx)
+endif
 
 .PHONY: help lists lint test elab synth clean check-tools
 
 help:
+	@echo "BLOCK=dba    the allocator (default); BLOCK=usrx the upstream burst receiver"
 	@echo "make lint    lint both builds (Verilator -Wall and slang)"
-	@echo "make test    run $(REGRESS) in parallel ($(JOBS) jobs)"
+	@echo "make test    run the block's lines of $(REGRESS) in parallel ($(JOBS) jobs)"
 	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
 	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
@@ -34,10 +55,18 @@ help:
 	@echo "make clean   remove $(BUILD)/"
 	@echo "STUBS=dir    take sources missing from rtl/ from dir (local placeholders, never in CI)"
 
+# The block's own lines of the regression list
+BLOCK_LIST := $(BUILD)/regress_$(BLOCK).list
+
+.PHONY: block-list
+block-list:
+	@mkdir -p $(BUILD)
+	@awk -v block=$(BLOCK) -f scripts/block_list.awk $(REGRESS) > $(BLOCK_LIST)
+
 # Flat file lists, nested lists expanded
 lists:
 	@mkdir -p $(LISTS)
-	@for list in rtl/olv_sr.f rtl/olv_co.f rtl/olv_syn.f; do \
+	@for list in $(FILE_LISTS); do \
 	  awk -v stubs='$(STUBS)' -f scripts/flist.awk $$list > $(LISTS)/$$(basename $$list) || exit 1; \
 	done
 
@@ -45,7 +74,7 @@ lists:
 lint: lists
 	@for build in $(BUILDS); do \
 	  echo "lint $$build: verilator"; \
-	  verilator --lint-only -Wall --quiet-stats --top-module $(TOP) rtl/olv_lint.vlt \
+	  verilator --lint-only -Wall --quiet-stats --top-module $(TOP) $(LINT_CONFIG) \
 	    -f $(LISTS)/olv_$$build.f || exit 1; \
 	  echo "lint $$build: slang"; \
 	  slang --quiet --top $(TOP) -Wextra -Wno-useless-cast -Werror \
@@ -58,16 +87,20 @@ clean:
 
 .PHONY: coverage formal
 
-coverage:
-	@scripts/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(REGRESS)
+# Coverage and proofs exist for the allocator only so far
+coverage: block-list
+	@test $(BLOCK) = dba || { echo "coverage: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
+	@scripts/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(BLOCK_LIST)
 
 formal:
+	@test $(BLOCK) = dba || { echo "formal: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
 	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
 
 .PHONY: mutants
 
 # UNITS="olv_rpt olv_pk" keeps the faults of those units only
 mutants:
-	@JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants UNITS='$(UNITS)' bash dv/mutants/run.sh
+	@JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants/$(BLOCK) MUTANT_TABLE=$(MUTANT_TABLE) UNITS='$(UNITS)' \
+	  bash dv/mutants/run.sh
 
 include tools/flow.mk

@@ -3,6 +3,7 @@
 #
 #   run.sh [ID ...]        all rows, or the rows named
 #   UNITS="olv_cfg olv_pk" only rows whose file belongs to these units
+#   MUTANT_TABLE=FILE      another block's table; its waivers and proofs sit beside it
 #
 # A fault is killed when its test fails in the copy: a check, an assertion or the testbench's
 # cycle watchdog. A copy that does not build, a wall-clock time-out or a line that is gone from
@@ -15,10 +16,10 @@
 set -uo pipefail
 top=$(git rev-parse --show-toplevel)
 cd "$top"
-table=dv/mutants/table.tsv
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 work=${MUTANT_BUILD:-build/mutants}
-waivers=dv/mutants/waivers.tsv
-proofs=dv/mutants/equivalent
+waivers=$(dirname "$table")/waivers.tsv
+proofs=$(dirname "$table")/equivalent
 proof_limit=${PROOF_TIMEOUT:-3600}
 mkdir -p "$work"
 
