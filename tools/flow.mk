@@ -18,16 +18,16 @@ check-tools:
 	  command -v $$tool > /dev/null || { echo "required tool '$$tool' is not installed" >&2; exit 1; }; \
 	done
 
-test:
+test: block-list
 	@tools/run_tests.sh --build $(BUILD)/test --jobs $(JOBS) --sim $(SIM) --stubs '$(STUBS)' \
-	  $(if $(TEST),--one '$(VARIANT)' '$(TEST)' '$(SEED)' '$(ARGS)',--list $(REGRESS))
+	  $(if $(TEST),--one '$(VARIANT)' '$(TEST)' '$(SEED)' '$(ARGS)',--list $(BLOCK_LIST))
 
 elab: lists
 	@for build in $(BUILDS); do \
 	  echo "elab $$build"; \
 	  case $$build in co) define="$(define_co)";; *) define="$(define_sr)";; esac; \
 	  gatesyn lint --top $(TOP) --rules chip --no-latches $(MACRO_BOXES) $$define \
-	    -f $(LISTS)/olv_syn.f || exit 1; \
+	    -f $(SYN_LIST) || exit 1; \
 	done
 	@echo "elab: clean"
 
@@ -35,7 +35,7 @@ synth: lists
 	@for build in $(BUILDS); do \
 	  mkdir -p $(BUILD)/synth/$$build; \
 	  case $$build in co) define=OLV_BUILD_CO;; *) define=;; esac; \
-	  gatesyn tools/synth.tcl $(TOP) $(LISTS)/olv_syn.f syn/olv_dba.sdc $(BUILD)/synth/$$build \
+	  gatesyn tools/synth.tcl $(TOP) $(SYN_LIST) $(SDC) $(BUILD)/synth/$$build \
 	    $(LIB_DIR) '$(MACROS)' "$$define" $(JOBS) > $(BUILD)/synth/$$build/synth.log 2>&1 \
 	    || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
 	  echo "synth $$build:"; \

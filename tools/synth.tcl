@@ -63,7 +63,7 @@ write_netlist $out_dir/$top.v
 report_cell_usage
 
 set cells [llength [get_cells *]]
-set macro_cells [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]
+set macro_cells [llength [get_cells -quiet -filter "ref_name =~ fake*" *]]
 set slack [worst_slack -max]
 
 set handle [open $out_dir/summary.txt w]
