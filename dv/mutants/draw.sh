@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Draw mutant lines once; a later draw appends rows and never replaces them
+#
+#   MUTANT_TABLE=FILE MUTANT_FILES="a.sv b.sv" SEED=word draw.sh   another block's table and units
 set -euo pipefail
 top=$(git rev-parse --show-toplevel)
 cd "$top"
 count=${COUNT:-30}
 seed=${SEED:-olivet-dba}
-table=dv/mutants/table.tsv
-units=$(ls rtl/olv_*.sv | grep -v -e olv_pkg.sv -e olv_dba.sv)
-mkdir -p build/mutants
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+units=${MUTANT_FILES:-$(ls rtl/olv_*.sv | grep -v -e olv_pkg.sv -e olv_dba.sv)}
+mkdir -p build/mutants "$(dirname "$table")"
 python3 dv/mutants/candidates.py $units > build/mutants/candidates.tsv
 if [ -f "$table" ]; then
   grep -v '^#' "$table" | cut -f2,3 > build/mutants/taken.tsv || true
