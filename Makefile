@@ -52,6 +52,7 @@ help:
 	@echo "make mutants apply the planted faults of dv/mutants/table.tsv and run their tests or proofs"
 	@echo "make coverage line and branch coverage of rtl/ over $(REGRESS) into $(BUILD)/coverage/"
 	@echo "make formal  run every proof under dv/formal/ into $(BUILD)/formal/"
+	@echo "make header-check compile and run the receiver's register header check"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "STUBS=dir    take sources missing from rtl/ from dir (local placeholders, never in CI)"
 
@@ -84,6 +85,13 @@ lint: lists
 
 clean:
 	rm -rf $(BUILD)
+
+# Register header of the receiver, compiled and checked against its own field definitions
+.PHONY: header-check
+header-check:
+	@mkdir -p $(BUILD)
+	@gcc -std=c11 -Wall -Wextra -Werror -o $(BUILD)/regs_check dv/usrx/unit/regs_c/regs_check.c
+	@$(BUILD)/regs_check
 
 .PHONY: coverage formal
 
