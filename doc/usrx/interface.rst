@@ -450,7 +450,8 @@ ONU.
 
 A write to ONU_SEL starts a read of the four counters of that ONU into the window registers
 0x024 to 0x030. A read of the window waits, with ``pready`` low, until the read started by the
-last ONU_SEL write has finished. The window holds every update of a report emitted before the
+last ONU_SEL write has finished. A write to ONU_SEL can also wait, with ``pready`` low, while the
+reads of several earlier ONU_SEL writes are still queued. The window holds every update of a report emitted before the
 access phase of the ONU_SEL write, and none of a report emitted after the window read has
 finished; reports in between may or may not be included. With bit 16 set, the entry is cleared
 as it is read, and every update lands either in the window or in the cleared entry, never in both
