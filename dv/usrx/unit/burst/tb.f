@@ -1,0 +1,4 @@
+// Burst receiver unit test
+rtl/usrx/olv_usrx_pkg.sv
+rtl/usrx/olv_usrx_burst.sv
+dv/usrx/unit/burst/tb.sv
