@@ -204,12 +204,15 @@ package olv_usrx_pkg;
   } usrx_report_t;
 
   // Parser to delineation: payload words, allocation ends with their record, burst ends with
-  // their report. The delineation fills in the received words and the HEC failures.
+  // their report. The delineation fills in the received words and the HEC failures. An
+  // allocation's first payload beat carries its payload length, so that a frame that overruns it
+  // is known at its header.
   typedef struct packed {
     logic [WordW-1:0]  data;
     logic              payload;
     logic              err;
     logic              alloc_first;
+    logic [GrantW-1:0] alloc_words;
     logic              alloc_last;
     logic              burst_last;
     logic [AllocW-1:0] alloc_id;
