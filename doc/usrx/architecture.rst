@@ -1,0 +1,145 @@
+Upstream burst receiver microarchitecture
+=========================================
+
+The receiver is a straight pipeline with one place where it can hold data: the delay buffer in
+front of the parser. Everything ahead of the buffer runs at line rate with no backpressure,
+because the PHY cannot be stopped. Everything behind it may stall for a cycle at a time, and the
+buffer absorbs that.
+
+::
+
+    descriptors          PHY words, start and lost events
+         |                           |
+         v                           v
+   +-----------------------------------------+
+   | olv_usrx_burst                          |
+   | descriptor FIFO, burst summaries,       |
+   | event matching, codeword segmentation   |
+   +--+----------------+------------------+--+
+      | tokens,        | word stream      |
+      | descriptors    |                  |
+      |         +------v-----+     +------v------+
+      |         | olv_rs_syn |     | olv_rs_buf  |
+      |         +------+-----+     | 1R1W RAM,   |
+      |                |           | release,    |
+      |         +------v-----+     | correction  |
+      |         | olv_rs_kes |     +--^-------+--+
+      |         +------+-----+        | head   | corrected words
+      |                |              |        |
+      |         +------v--------------+-+      |
+      |         | olv_rs_chien          |      |
+      |         | search, Forney, ring  |      |
+      |         +-----------------------+      |
+      |                                        |
+   +--v----------------------------------------v--+
+   | olv_usrx_fs: header, PLOAMu, DBRu, BIP       +----> PLOAMu
+   +-----------------------+----------------------+
+                           | beats
+   +-----------------------v----------------------+
+   | olv_usrx_xgem: delineation, records, reports +----> XGEM frames, status records, reports
+   +-----------------------+----------------------+
+                           |
+   +-----------------------v----------------------+
+   | olv_usrx_ctl: APB, counters, per-ONU RAM     +----> APB, irq
+   +----------------------------------------------+
+
+Burst unit
+----------
+
+Descriptors go into one FIFO of ``desc_depth`` entries and stay there until the parser has
+written their status records. While they are pushed we also build a summary of each burst (its
+key, FEC and PLOAMu flags, its number of data words and its number of descriptors) and push it
+into a small queue of ``burst_depth`` summaries when the last descriptor arrives. Matching only
+looks at the summaries: the event's key is compared with every waiting summary at once, the
+leading run of older summaries is dropped together with the matched one, and one token goes to
+the parser saying how many descriptors to retire first and what happened to the event's own
+burst. Keeping the summaries apart from the descriptors lets an event retire any number of old
+bursts in one cycle, while the parser works through their descriptors later at its own pace.
+
+The word path counts the matched burst down from its line length and cuts it into codewords of
+54 data and 8 parity words, with a shortened last codeword. Without FEC the same counters cut
+54-word segments, so the buffer can release long unprotected bursts piece by piece. When an
+event cuts a burst short we need one extra beat to close it. The word path runs one register
+behind the input so that this marker can take the slot of the idle cycle that always precedes a
+start.
+
+Decoder
+-------
+
+The syndrome unit runs Horner's rule over four bytes a cycle for the 32 syndromes, with constant
+multipliers only. A finished set waits in an output register while the next codeword
+accumulates.
+
+The solver is the reformulated inversionless Berlekamp-Massey array of 49 processing elements,
+unrolled to two iterations a cycle, so a codeword takes 16 cycles and the next one can follow at
+once. The array gives the locator and an evaluator that is the part of the locator times the
+syndrome polynomial from degree 32 up, so the Forney value at position ``p`` (``X`` is alpha to
+the ``p``) is ``X^-32 * Omega(X^-1) / Lambda_odd(X^-1)``. Lambda_odd is the odd part of the locator,
+which the search needs anyway for the derivative.
+
+The search walks the positions from degree 0 upward, eight a cycle, so a full codeword takes 31
+cycles, half its arrival time. Evaluation registers step by a constant power of alpha per cycle.
+At a root the Forney value takes one table inverse and two general multiplies, and the bytes of
+one word are merged into one 32-bit pattern. Because the walk starts at the end of the codeword,
+patterns come out in descending word order and go on a stack, whose top is then the next word to
+correct at readout. Each codeword between search and readout owns one stack from a ring of
+``ring_depth``. Sharing one stack between the codeword being read and the one being searched
+would let the second one's entries land on top of the first one's, which is the fault the design
+review found. A codeword fails when its root count differs from the locator's degree, or the odd
+part vanishes at a root. Roots in the zero padding of a shortened codeword are never searched, so
+they show up as a count mismatch.
+
+The delay buffer writes every data word as it arrives into a 1R1W RAM (two fakeregfile macros of
+128 rows by 64 bits, two words a row) and keeps a FIFO of codeword records. It releases the
+oldest codeword when its search is done, reads it out at one word a cycle, XORs in the top
+pattern when the word index matches and pops, and frees the stack at the end. Unprotected
+segments are released as they are written, in the same order.
+
+Parser and delineation
+----------------------
+
+The parser consumes one token at a time: first the retired descriptors, each of which becomes an
+empty record (and a missed report at the end of its burst), then the event's own burst. For a
+received burst it walks the corrected words with the burst's descriptors. The header goes through
+the 32-bit HEC decoder, so the word stream is delayed by the decoder's three cycles. PLOAMu
+messages go into a store-and-forward FIFO of whole messages. DBRu words are checked against their
+CRC-8 and the trailer closes the BIP sum. Payload words go on to the delineation as beats, with
+the record of each allocation on its last beat and the report of the burst on its last beat.
+Beats that have no word under them (empty records, the end of a cut allocation) stall the buffer
+for a cycle.
+
+XGEM headers can follow each other every two words, and where the next one starts depends on the
+PLI of the one before. Rather than wait for each header's decode, we decode every pair of
+consecutive payload words of an allocation in a fully pipelined 64-bit HEC decoder and delay the
+beats by the decoder's latency. The delineation state machine, which sits after the delay, then
+only picks the decoded candidate at the position where it expects a header. The same unit counts
+the received words of each allocation, fills in the record and the report, and drives the frame
+port.
+
+Control unit
+------------
+
+The APB registers, the 19 global counters and the interrupt logic are flip-flops. The per-ONU
+counters sit in one single-port RAM of 256 entries of four 32-bit counters. A valid bit per ONU,
+cleared by reset, makes an entry that has not been written since read as zero, so no clearing
+sweep is needed after reset. Each report of a received burst becomes one read-modify-write, and
+an ONU_SEL write becomes one read, in turn with the updates, into the window registers.
+
+Rates and queue sizes
+---------------------
+
+The worst input for the decoder is a full codeword followed 9 cycles later by a 9-word last
+codeword and then by minimum bursts (11 words with FEC) every 17 cycles, with every codeword in
+error. The solver needs 16 cycles per codeword, so behind the two close codewords it runs at most
+two codewords late and catches up by one cycle with each minimum burst. The syndrome unit's
+single output register is then enough. The search needs at most ``ceil(L/2)`` cycles plus a few
+of pipeline, which is less than the arrival time of every codeword of 9 words or more.
+
+A full codeword stays in the buffer for its 62 arrival cycles, 16 to 18 cycles of solving, 31 of
+searching and 54 of readout, so the buffer's steady occupancy within a long burst is well below
+its 512 words. A parser stall lasts one cycle per beat without a word, and those are bounded by
+the descriptors of one event (``desc_depth``).
+
+Every queue carries an assertion that it never overflows, and the top-level tests run the review
+cases (a burst of 3,500 words of full codewords in error, and the full, short, minimum sequence
+above) with those assertions on.
