@@ -241,7 +241,12 @@ module olv_usrx_ctl
         end
         default: begin
           if (counter_address) begin
-            read_data[CounterW-1:0] = counter[counter_index];
+            // Index compare per counter, so an index past the last one has no undefined read
+            for (int index = 0; index < NumCounters; index++) begin
+              if (32'(counter_index) == index) begin
+                read_data[CounterW-1:0] = counter[index];
+              end
+            end
           end else begin
             mapped = 1'b0;
           end
