@@ -25,10 +25,10 @@ Field          Value   Meaning
 num_onu        256     ONU-IDs 0 to 255 have per-ONU counters
 desc_depth     32      descriptors held between push and the status record
 burst_depth    8       complete bursts waiting for their PHY event
-token_depth    16      PHY events waiting for the parser
+token_depth    32      PHY events waiting for the parser
 ploam_depth    4       PLOAMu messages waiting at the PLOAMu port
 buf_depth      512     words of the delay buffer
-ring_depth     4       decoded codewords waiting for readout
+ring_depth     8       decoded codewords waiting for readout
 ============== ======= ======================================================================
 
 Ports
@@ -135,7 +135,8 @@ divided by the generator. The first byte of a codeword on the line is its highes
 A shortened codeword is the full codeword with zeros ahead of it.
 
 Every codeword is decoded to the unique codeword within 16 symbol errors, or fails when there is
-none. A corrected codeword has its data words corrected. A failed codeword is passed on as it was
+none. A received word whose syndromes are not all zero never passes as a codeword with nothing
+corrected. A corrected codeword has its data words corrected. A failed codeword is passed on as it was
 received and its data words count as damaged. Parity words are never passed on.
 
 FS burst
@@ -204,7 +205,8 @@ Bursts and descriptors
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler pushes one descriptor per allocation, in the order of the allocations on the line.
-A burst is a run of descriptors that ends with ``desc_last``. Its key is the frame number and
+A burst is a run of descriptors that ends with ``desc_last``, and its GrantSizes add up to at
+most 38,880 words. Its key is the frame number and
 StartTime of its first descriptor. The ONU-ID, ``desc_ploam`` and ``desc_fec`` of the burst are
 also taken from its first descriptor and are ignored on the others. A GrantSize of 0 is an
 allocation with no words. Bursts are pushed in key order, ahead of their events.
@@ -291,8 +293,8 @@ Truncated bursts
 When the burst ends early, the allocation in progress ends with the last word received: its DBRu
 fields are set if its DBRu word was received, and its word count covers the words received.
 Every later allocation of the burst gets an empty status record. A PLOAMu message cut short is
-dropped and counted as dropped. The BIP count is 0. The report's outcome is truncated unless the
-header failed.
+dropped. The BIP count is 0, even when the cut falls after the trailer (in the parity of the last
+codeword). The report's outcome is truncated unless the burst has a header error.
 
 Delineation
 ~~~~~~~~~~~
@@ -309,7 +311,14 @@ Each allocation's payload is delineated on its own, from its first payload word:
 * An idle frame is consumed.
 * Any other frame is passed on at the XGEM port.
 
-The counts of received words and the XGEM port use the corrected headers.
+The counts of received words and the XGEM port use the corrected headers. The header words of a
+frame that is passed on count as received words. Those of a header that fails its HEC, of a frame
+that overruns the allocation and of an idle frame do not.
+
+When a truncated burst ends inside an allocation, the delineation stops with the last word
+received. A single header word at that point is dropped without a decode and counts nowhere. A
+frame whose header was received but not all its payload is passed on as far as it got and then
+closed as described below, and its received words count.
 
 XGEM port
 ~~~~~~~~~
@@ -321,7 +330,9 @@ with ``xg_sof`` and ``xg_eof`` set and ``xg_bytes`` 0, and no data.
 
 ``xg_err`` on the last beat is set when any word of the frame, header or payload, came from a
 failed or undecoded codeword, or when the frame was cut short. A frame cut short by a truncated
-burst ends with one extra beat that has ``xg_eof`` and ``xg_err`` set and ``xg_bytes`` 0.
+burst ends with one extra beat that has ``xg_eof`` and ``xg_err`` set and ``xg_bytes`` 0. When the
+cut came right after the header, that beat is the frame's only beat and also has ``xg_sof`` set.
+``xg_err`` is 0 on every beat but the last, and ``xg_data`` is 0 on a beat without data.
 
 Frames come out in line order. Beats of a frame need not be in consecutive cycles.
 
@@ -329,9 +340,11 @@ PLOAMu port
 ~~~~~~~~~~~
 
 A PLOAMu message is 12 words. It is stored when a whole message slot of the PLOAMu FIFO
-(``ploam_depth`` messages) is free as its first word is parsed; otherwise it is dropped and
-counted. A message is offered only once all its 12 words are stored, so the port never waits
-for the line. ``pl_err`` is set on every word of a message that has a word of a failed or
+(``ploam_depth`` messages) is free as its first word is parsed and all 12 words are received;
+otherwise it is dropped. Each message of a burst without a header error is counted exactly once,
+when it ends, as received (stored) or dropped. The message of a burst with a header error is not
+counted. A message is offered only once all its 12 words are stored, so the port never waits for
+the line. ``pl_err`` is set on every word of a message that has a word of a failed or
 undecoded codeword. ``pl_onu_id`` is the burst's ONU-ID.
 
 Outputs and their order
@@ -353,7 +366,7 @@ br_frame          the burst's frame
 br_start_time     the burst's StartTime
 br_ind            Ind of the corrected FS header; 0 on a header failure or for lost and missed
 br_outcome        0 ok, 1 header fail, 2 ONU mismatch, 3 truncated, 4 lost, 5 missed
-br_bip_errors     BIP error count, 0 when the trailer was not received or the header failed
+br_bip_errors     BIP error count, 0 when the burst was truncated or has a header error
 br_cw_count       codewords decoded
 br_cw_corrected   decoded codewords with at least one symbol corrected
 br_cw_failed      codewords that failed
@@ -361,7 +374,8 @@ br_symbols        symbols corrected in the burst
 br_hec_failures   XGEM headers of the burst that failed their HEC
 ================= ==========================================================================
 
-A header failure wins over truncation. Lost and missed bursts have every count 0.
+A header error (a HEC failure or an ONU mismatch) wins over truncation. Lost and missed bursts
+have every count 0.
 
 Registers
 ---------
@@ -448,15 +462,16 @@ fail, ONU mismatch or truncated adds its ``br_symbols``, ``br_cw_failed``, ``br_
 ``br_hec_failures`` to the counters of its ONU-ID. Bursts of larger ONU-IDs are not counted per
 ONU.
 
-A write to ONU_SEL starts a read of the four counters of that ONU into the window registers
-0x024 to 0x030. A read of the window waits, with ``pready`` low, until the read started by the
-last ONU_SEL write has finished. A write to ONU_SEL can also wait, with ``pready`` low, while the
-reads of several earlier ONU_SEL writes are still queued. The window holds every update of a report emitted before the
-access phase of the ONU_SEL write, and none of a report emitted after the window read has
-finished; reports in between may or may not be included. With bit 16 set, the entry is cleared
+A write to ONU_SEL starts a read of the four counters of that ONU into the window registers 0x024
+to 0x030. The read is queued behind every update of a report emitted before the write's access
+phase. A read of the window waits, with ``pready`` low, until the read started by the last ONU_SEL
+write has finished. A write to ONU_SEL can also wait, with ``pready`` low, while the reads of
+several earlier ONU_SEL writes are still queued. The window holds every update of a report emitted
+before the access phase of the ONU_SEL write, and none of a report emitted after the window read
+has finished; reports in between may or may not be included. With bit 16 set, the entry is cleared
 as it is read, and every update lands either in the window or in the cleared entry, never in both
 and never in neither. An ONU-ID of ``num_onu`` or more reads zeros and clears nothing. CTRL bit 1
-does not clear the per-ONU counters.
+does not clear the per- ONU counters.
 
 Reset
 -----
@@ -475,7 +490,12 @@ Throughput
 
 The receiver keeps up with any sequence of bursts at one word per cycle, with every codeword in
 error, as long as every start has at least six cycles without a valid word between it and the
-last word of the burst before. No queue overflows and no output is lost. ``pl_ready`` held low
+last word of the burst before, and every burst's descriptors were taken before its event. No
+queue overflows and no output is lost. Note that a descriptor is held until its status record
+is emitted, which is about one codeword's decoding time after the burst's end, so the
+descriptors of the bursts still in the decoder count against ``desc_depth``. A scheduler that
+keeps more than ``desc_depth`` descriptors in flight sees ``desc_ready`` low, and a burst whose
+descriptors could not be pushed in time is undescribed. ``pl_ready`` held low
 only fills the PLOAMu FIFO, after which messages are dropped and counted.
 
 Where requests meet
@@ -489,3 +509,4 @@ Where requests meet
 * CTRL bit 1 and a counter event in the same cycle: the counter is cleared and the event is lost.
 * An IRQ_STATUS write and a cause set in the same cycle: the cause stays set.
 * A reset in mid-burst: as in the reset section.
+

@@ -63,10 +63,10 @@ package olv_usrx_pkg;
       num_onu: 256,
       desc_depth: 32,
       burst_depth: 8,
-      token_depth: 16,
+      token_depth: 32,
       ploam_depth: 4,
       buf_depth: 512,
-      ring_depth: 4,
+      ring_depth: 8,
       counter_w: 32
   };
 
@@ -130,10 +130,13 @@ package olv_usrx_pkg;
   } usrx_syn_t;
 
   // Solver result: the error locator and the evaluator of the reformulated inversionless
-  // Berlekamp-Massey array, both as coefficient vectors from degree 0
+  // Berlekamp-Massey array, both as coefficient vectors from degree 0, and the length of the
+  // recursion's register. A locator whose degree differs from that length has no codeword within
+  // reach.
   typedef struct packed {
     logic [LambdaTerms-1:0][SymW-1:0] lambda;
     logic [OmegaTerms-1:0][SymW-1:0]  omega;
+    logic [CwLenW-1:0]                length;
     logic [CwLenW-1:0]                words;
     logic                             undecoded;
   } usrx_key_t;
