@@ -471,7 +471,7 @@ before the access phase of the ONU_SEL write, and none of a report emitted after
 has finished; reports in between may or may not be included. With bit 16 set, the entry is cleared
 as it is read, and every update lands either in the window or in the cleared entry, never in both
 and never in neither. An ONU-ID of ``num_onu`` or more reads zeros and clears nothing. CTRL bit 1
-does not clear the per- ONU counters.
+does not clear the per-ONU counters.
 
 Reset
 -----
