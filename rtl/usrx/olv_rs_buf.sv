@@ -2,9 +2,11 @@
 //
 // Data words go into a ring in the 1R1W RAM as they arrive, and a FIFO of descriptors remembers
 // where each codeword, FEC-off segment and cut marker ends. The reader walks that FIFO in order:
-// a FEC codeword waits for its search to finish and is then read out with the top error pattern
-// XORed in wherever the word index matches, while a FEC-off segment streams out right behind its
-// writes. Reads take two cycles, so a small output FIFO with credits absorbs data_ready.
+// a complete FEC codeword waits for its search to finish and is then read out with the top error
+// pattern XORed in wherever the word index matches, while a FEC-off segment streams out right
+// behind its writes. A FEC codeword closed by a cut never reached the solver, so it goes out raw
+// and flagged as soon as it is at the head. Reads take two cycles, so a small output FIFO with
+// credits absorbs data_ready.
 
 module olv_rs_buf
   import olv_usrx_pkg::*;
@@ -85,6 +87,8 @@ module olv_rs_buf
   logic                     src_valid;
   logic                     src_closed;
   logic                     src_fec;
+  logic                     src_searched;
+  logic                     src_undecoded;
   logic                     src_first;
   logic                     data_left;
   logic                     last_data;
@@ -229,13 +233,17 @@ module olv_rs_buf
   // Current codeword or segment. With the FIFO empty, the reader follows a FEC-off segment that
   // is still being written, one word behind the writes so that the last word is known as such.
   assign src_closed = entry_count != '0;
-  assign src_valid  = src_closed || (open_valid && !open_fec);
-  assign src_fec    = src_closed && head_entry.fec;
-  assign src_first  = src_closed ? head_entry.first : open_first;
-  assign data_left  = src_closed ? index < head_entry.count : index + CwLenW'(1) < open_count;
-  assign last_data  = src_closed && index + CwLenW'(1) == head_entry.count;
+  assign src_valid = src_closed || (open_valid && !open_fec);
+  assign src_fec = src_closed && head_entry.fec;
+  assign src_first = src_closed ? head_entry.first : open_first;
+  assign data_left = src_closed ? index < head_entry.count : index + CwLenW'(1) < open_count;
+  assign last_data = src_closed && index + CwLenW'(1) == head_entry.count;
 
-  assign item_data = src_valid && data_left && (!src_fec || head_in.done);
+  // Only complete FEC codewords own a head entry
+  assign src_searched = src_fec && !head_entry.marker;
+  assign src_undecoded = src_fec && head_entry.marker;
+
+  assign item_data = src_valid && data_left && (!src_searched || head_in.done);
   assign item_marker = src_closed && !data_left && head_entry.marker;
 
   // Two 32-bit words share a RAM row, and the RAM takes no read and write of one row together
@@ -247,14 +255,15 @@ module olv_rs_buf
   assign entry_pop = (issue_data && last_data && !head_entry.marker) || issue_marker;
 
   // Correction and the head requests
-  assign damaged = src_fec && (head_in.failed || head_in.undecoded);
-  assign correct = src_fec && !damaged && head_in.top_valid && head_in.top_word == index;
+  assign damaged = src_undecoded || (src_searched && head_in.failed);
+  assign correct = src_searched && !head_in.failed && head_in.top_valid &&
+      head_in.top_word == index;
 
   // The free on the last word drops whatever is left on the stack, so that word never pops
   always_comb begin
     head_req      = '0;
     head_req.pop  = issue_data && correct && !last_data;
-    head_req.free = issue_data && src_fec && last_data;
+    head_req.free = issue_data && src_searched && last_data;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,9 +289,9 @@ module olv_rs_buf
       if (last_data) begin
         issue_beat.cw_end       = 1'b1;
         issue_beat.cw_fec       = src_fec;
-        issue_beat.cw_failed    = src_fec && head_in.failed;
-        issue_beat.cw_undecoded = src_fec && head_in.undecoded;
-        issue_beat.cw_symbols   = src_fec ? head_in.symbols : '0;
+        issue_beat.cw_failed    = src_searched && head_in.failed;
+        issue_beat.cw_undecoded = src_undecoded;
+        issue_beat.cw_symbols   = src_searched ? head_in.symbols : '0;
         issue_beat.burst_last   = head_entry.last;
       end
     end
@@ -389,8 +398,11 @@ module olv_rs_buf
 
   olv_rs_buf_top_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_data && src_fec && !damaged && head_in.top_valid |->
+                   issue_data && src_searched && !damaged && head_in.top_valid |->
                    head_in.top_word >= index);
+
+  olv_rs_buf_head_decoded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_in.done |-> !head_in.undecoded);
 
   olv_rs_buf_open_a :
   assert property (@(posedge clk) disable iff (!rst_n) in_data && !in_word.cw_first |-> open_valid);

@@ -1,9 +1,9 @@
 // RS(248,216) syndromes, four bytes a cycle, with a finished set held for the solver
 //
 // Each of the 32 syndromes folds in one word a cycle by Horner's rule with constant multipliers
-// only. The first word of a FEC codeword starts from zero, and its last word (or the cut marker
-// that closes it early) moves the whole set into the output register, which the solver empties
-// while the next codeword accumulates. FEC-off segments are ignored.
+// only. The first word of a FEC codeword starts from zero, and its last word moves the whole set
+// into the output register, which the solver empties while the next codeword accumulates. A cut
+// marker simply drops the open codeword, and FEC-off segments are ignored.
 
 module olv_rs_syn
   import olv_usrx_pkg::*;
@@ -23,16 +23,13 @@ module olv_rs_syn
 
   typedef logic [NumSyn-1:0][SymW-1:0] syndrome_set_t;
 
-  logic                       open;
   logic          [CwLenW-1:0] words;
   syndrome_set_t              accumulator;
   syndrome_set_t              out_syndrome;
   logic          [CwLenW-1:0] out_words;
-  logic                       out_undecoded;
 
   logic                       fec_word;
-  logic                       close_word;
-  logic                       close_cut;
+  logic                       cut;
   logic                       complete;
   logic          [CwLenW-1:0] words_next;
   syndrome_set_t              horner_in;
@@ -40,9 +37,8 @@ module olv_rs_syn
 
   // Word classes
   assign fec_word   = word_valid && word_in.has_data && word_in.fec;
-  assign close_word = fec_word && word_in.cw_last;
-  assign close_cut  = word_valid && !word_in.has_data && word_in.cw_last && open;
-  assign complete   = close_word || close_cut;
+  assign complete   = fec_word && word_in.cw_last;
+  assign cut        = word_valid && !word_in.has_data;
 
   assign words_next = (word_in.cw_first ? CwLenW'(0) : words) + CwLenW'(1);
   assign horner_in  = word_in.cw_first ? '0 : accumulator;
@@ -68,13 +64,10 @@ module olv_rs_syn
   // Open codeword
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open  <= 1'b0;
       words <= '0;
-    end else if (complete) begin
-      open  <= 1'b0;
+    end else if (complete || cut) begin
       words <= '0;
     end else if (fec_word) begin
-      open  <= 1'b1;
       words <= words_next;
     end
   end
@@ -98,34 +91,47 @@ module olv_rs_syn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_words     <= '0;
-      out_undecoded <= 1'b0;
+      out_words <= '0;
     end else if (complete) begin
-      out_words     <= close_cut ? words : words_next;
-      out_undecoded <= close_cut;
+      out_words <= words_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (complete) begin
-      out_syndrome <= close_cut ? accumulator : horner_out;
+      out_syndrome <= horner_out;
     end
   end
 
   always_comb begin
-    syn_out           = '0;
-    syn_out.syndrome  = out_syndrome;
-    syn_out.words     = out_words;
-    syn_out.undecoded = out_undecoded;
+    syn_out          = '0;
+    syn_out.syndrome = out_syndrome;
+    syn_out.words    = out_words;
   end
 
   // Assertions
 `ifndef SYNTHESIS
+  logic open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+    end else if (complete || cut) begin
+      open <= 1'b0;
+    end else if (fec_word) begin
+      open <= 1'b1;
+    end
+  end
+
   olv_rs_syn_output_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) complete |-> !syn_valid || syn_ready);
 
   olv_rs_syn_first_opens_a :
   assert property (@(posedge clk) disable iff (!rst_n) fec_word && !word_in.cw_first |-> open);
+
+  olv_rs_syn_whole_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   complete |-> 32'(words_next) > CwParityWords);
 
   olv_rs_syn_length_a :
   assert property (@(posedge clk) disable iff (!rst_n) fec_word |-> 32'(words_next) <= CwWords);

@@ -1,9 +1,4 @@
 // Unit test of olv_rs_buf with a behavioural search side
-//
-// Bursts with and without FEC, some cut short, go in as a word stream. Every FEC codeword gets a
-// done time, an outcome and a stack of error entries from the model below, and every output
-// beat, pop and free is checked against what the stream and the model imply. A long run of full
-// codewords at the full rate then checks throughput and the buffer's high-water mark.
 
 module tb;
   import olv_usrx_pkg::*;
@@ -14,6 +9,14 @@ module tb;
   localparam int unsigned LongCodewords = 70;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned Never = 32'hffff_ffff;
+  localparam int unsigned Random = 32'hffff_ffff;
+  localparam int unsigned MinGap = 6;
+  localparam int unsigned OutBeats = 4;
+
+  // Outcome of a FEC codeword
+  localparam int unsigned ForceNone = 0;
+  localparam int unsigned ForceErrors = 1;
+  localparam int unsigned ForceFailed = 2;
 
   // One FEC codeword as the search side sees it
   class codeword_c;
@@ -93,7 +96,9 @@ module tb;
   int unsigned model_high;
   int unsigned last_done;
   int unsigned ready_percent;
+  int unsigned ready_pulse;
   int unsigned next_id;
+  codeword_c last_codeword;
 
   // Tallies
   int unsigned beats;
@@ -108,6 +113,8 @@ module tb;
   int unsigned long_high;
   int unsigned stream_first;
   int unsigned stream_last;
+  int unsigned undecoded_codewords;
+  int unsigned near_full_stalls;
 
   // Search side: the oldest codeword not yet freed and its top entry
   always @(negedge clk) begin
@@ -115,7 +122,6 @@ module tb;
     if (searched.size() != 0 && cycle >= searched[0].done_time) begin
       head_in.done = 1'b1;
       head_in.failed = searched[0].failed;
-      head_in.undecoded = searched[0].undecoded;
       head_in.symbols = SymCountW'(searched[0].symbols);
       if (searched[0].entry_word.size() != 0) begin
         head_in.top_valid = 1'b1;
@@ -123,7 +129,7 @@ module tb;
         head_in.top_pattern = searched[0].entry_pattern[0];
       end
     end
-    data_ready = ($urandom_range(99) < ready_percent);
+    data_ready = ($urandom_range(99) < ready_percent) || cycle == ready_pulse;
   end
 
   // Pops, frees and output beats
@@ -176,6 +182,10 @@ module tb;
         beats++;
       end
       if (data_valid && !data_ready) stalled_cycles++;
+
+      // A read held back by a write to its RAM row while the ring is one word short of full
+      if (u_dut.item_data && u_dut.credit && u_dut.conflict && 32'(u_dut.occupancy) == Depth - 1)
+        near_full_stalls++;
       model_occupancy = stored_sent - data_beats;
       if (model_occupancy > model_high) model_high = model_occupancy;
       if (long_run.size() != 0 && model_occupancy > long_high) long_high = model_occupancy;
@@ -199,8 +209,9 @@ module tb;
     if (word.has_data && !word.parity) stored_sent++;
   endtask
 
-  // Outcome and error stack of a FEC codeword of `words` words
-  function automatic codeword_c new_codeword(input int unsigned data_count, input bit undecoded);
+  // Outcome and error stack of a FEC codeword of `data_count` data words
+  function automatic codeword_c new_codeword(input int unsigned data_count, input bit undecoded,
+                                             input int unsigned force_outcome);
     codeword_c   codeword;
     int unsigned words;
     codeword = new();
@@ -209,12 +220,16 @@ module tb;
     codeword.done_time = Never;
     codeword.first_beat = Never;
     codeword.undecoded = undecoded;
-    codeword.failed = !undecoded && $urandom_range(99) < 15;
+    codeword.failed = !undecoded && (force_outcome == ForceFailed ||
+        (force_outcome == ForceNone && $urandom_range(99) < 15));
     codeword.symbols = 0;
     words = data_count + CwParityWords;
     if (!undecoded && !codeword.failed) begin
       for (int word = 0; word < int'(words); word++) begin
-        if ($urandom_range(99) < 12 && codeword.symbols < 13) begin
+        if (($urandom_range(
+                99
+            ) < 12 || (force_outcome == ForceErrors && word % 3 == 0)) &&
+                codeword.symbols < 13) begin
           logic [31:0] pattern;
           pattern = $urandom();
           for (int lane = 0; lane < 4; lane++) begin
@@ -252,7 +267,9 @@ module tb;
   // A burst of `data_words` data words, cut after `keep` line words when keep is not zero
   task automatic send_burst(input bit fec, input int unsigned data_words, input int unsigned keep,
                             input int unsigned hole_percent, input int unsigned latency_low,
-                            input int unsigned latency_high, input bit full_rate);
+                            input int unsigned latency_high, input bit full_rate,
+                            input int unsigned marker_delay = Random,
+                            input int unsigned force_outcome = ForceNone);
     int unsigned total;
     int unsigned sent;
     int unsigned remaining;
@@ -290,8 +307,9 @@ module tb;
       received = (cut && keep - sent < line_words) ? keep - sent : line_words;
       codeword_cut = received < line_words;
       if (fec) begin
-        codeword = new_codeword(received < chunk ? received : chunk, codeword_cut);
-        searched.push_back(codeword);
+        codeword = new_codeword(received < chunk ? received : chunk, codeword_cut, force_outcome);
+        if (codeword_cut) undecoded_codewords++;
+        else searched.push_back(codeword);
       end else begin
         codeword = new();
         codeword.data_count = received;
@@ -348,20 +366,24 @@ module tb;
       end
       open = codeword_cut;
       open_codeword = codeword;
+      last_codeword = codeword;
       if (fec && full_rate) long_run.push_back(codeword);
     end
 
     // Cut marker, right behind the last word or a little later
     if (cut) begin
       expected_t item;
-      if ($urandom_range(1) == 0) idle($urandom_range(3, 1));
+      if (marker_delay == Random) begin
+        if ($urandom_range(1) == 0) idle($urandom_range(3, 1));
+      end else begin
+        idle(marker_delay);
+      end
       word = '0;
       word.fec = fec;
       word.cw_last = open;
       word.burst_last = 1'b1;
       word.cut = 1'b1;
       send(word);
-      if (open && fec) set_done(open_codeword, latency_low, latency_high);
 
       // A segment cut open is closed by its marker
       if (open) open_codeword.last_sent = cycle;
@@ -404,6 +426,88 @@ module tb;
     endcase
   endfunction
 
+  // Bursts cut after one word, 7 cycles from start to start, first with nothing searched and
+  // then behind a codeword whose search takes long
+  task automatic truncated_run();
+    codeword_c slow;
+    codeword_c fast;
+    repeat (3) begin
+      send_burst(1'b1, CwDataWords, 1, 0, 0, 0, 1'b0, 0);
+      idle(MinGap - 1);
+    end
+    drain();
+
+    send_burst(1'b1, CwDataWords + 2, 0, 0, 200, 200, 1'b0, Random, ForceErrors);
+    slow = last_codeword;
+    idle(MinGap);
+    repeat (3) begin
+      send_burst(1'b1, CwDataWords, 1, 0, 0, 0, 1'b0, 0);
+      idle(MinGap - 1);
+    end
+    send_burst(1'b1, 2, 0, 0, 20, 20, 1'b0, Random, ForceErrors);
+    fast = last_codeword;
+    drain();
+    check(fast.first_beat > slow.last_beat, "truncated run: codeword released out of order");
+  endtask
+
+  // A codeword cut in its parity between two decoded codewords. It must follow the older one out
+  // without waiting for the younger one's search, and must ignore the younger one's failure when
+  // that search is already done.
+  task automatic undecoded_between(input int unsigned younger_latency,
+                                   input int unsigned younger_outcome);
+    codeword_c older;
+    codeword_c cut;
+    codeword_c younger;
+    send_burst(1'b1, 30, 0, 0, 60, 60, 1'b0, Random, ForceErrors);
+    older = last_codeword;
+    idle(MinGap);
+    send_burst(1'b1, 40, 40 + 3, 0, 0, 0, 1'b0, Random);
+    cut = last_codeword;
+    idle(MinGap);
+    send_burst(1'b1, 20, 0, 0, younger_latency, younger_latency, 1'b0, Random, younger_outcome);
+    younger = last_codeword;
+    drain();
+    check(older.symbols != 0 && !older.failed, "undecoded between decoded: no errors set up");
+    check(cut.first_beat > older.last_beat, "undecoded between decoded: released out of order");
+    if (younger_latency > 100) begin
+      check(cut.last_beat < younger.done_time, $sformatf(
+            "undecoded between decoded: out in %0d to %0d, younger one done only in %0d",
+            cut.first_beat,
+            cut.last_beat,
+            younger.done_time
+            ));
+    end else begin
+      check(younger.done_time < cut.first_beat, "undecoded between decoded: younger one not done");
+    end
+  endtask
+
+  // Hold the output until the ring is one word short of full, then let one beat out at a time
+  // with a write at varying distances, so that a write meets the first read of its own row
+  task automatic near_full();
+    int unsigned fill;
+    drain();
+    ready_percent = 0;
+    fill = Depth - 1 + OutBeats;
+    while (stored_sent - data_beats < fill) begin
+      int unsigned words;
+      words = fill - (stored_sent - data_beats);
+      if (words > 100) words = 100;
+      send_burst(1'b0, words, 0, 0, 0, 0, 1'b0);
+      idle(MinGap);
+    end
+    idle(20);
+    check(32'(u_dut.occupancy) == Depth - 1, $sformatf(
+          "near full: %0d words held, expected %0d", u_dut.occupancy, Depth - 1));
+    for (int step = 0; step < 20; step++) begin
+      ready_pulse = cycle + 1 + (step / 2) % 5;
+      send_burst(1'b0, 1, 0, 0, 0, 0, 1'b0);
+      idle(MinGap + 4);
+    end
+    ready_pulse = Never;
+    drain();
+    check(near_full_stalls != 0, "near full: no read met a write to its row");
+  endtask
+
   initial begin
     int unsigned long_words;
     errors = 0;
@@ -427,7 +531,10 @@ module tb;
     long_high = 0;
     stream_first = 0;
     stream_last = 0;
+    undecoded_codewords = 0;
+    near_full_stalls = 0;
     ready_percent = 100;
+    ready_pulse = Never;
     rst_n = 1'b0;
     word_valid = 1'b0;
     word_in = '0;
@@ -446,6 +553,11 @@ module tb;
       idle($urandom_range(12, 6));
     end
     drain();
+
+    truncated_run();
+    undecoded_between(300, ForceErrors);
+    undecoded_between(1, ForceFailed);
+    near_full();
 
     // Cuts on a codeword or segment boundary leave a marker on its own
     for (int burst = 0; burst < 8; burst++) begin
@@ -552,6 +664,10 @@ module tb;
              full_rate_checked, back_to_back, long_high);
     $display("streamed segments: first beat at most %0d and last at most %0d cycles behind",
              stream_first, stream_last);
+    check(undecoded_codewords > 20, $sformatf(
+          "only %0d codewords closed by a cut", undecoded_codewords));
+    $display("%0d codewords closed by a cut, %0d reads held back by a write near full",
+             undecoded_codewords, near_full_stalls);
     $display("%0d checks", checks);
     if (errors != 0) $fatal(1, "%0d of %0d checks failed", errors, checks);
     $display("PASS");

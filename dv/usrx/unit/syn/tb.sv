@@ -1,9 +1,4 @@
 // Unit test of olv_rs_syn against syndromes evaluated symbol by symbol
-//
-// Codewords are encoded here, hit with random symbol errors and sent with FEC-off segments and
-// cut markers in between. The solver takes a set at most every SolverGap cycles, and the traffic
-// is timed from that model so that the output register is free at every completion, which
-// includes the tightest mix that the decoder must take.
 
 module tb;
   import olv_usrx_pkg::*;
@@ -12,6 +7,8 @@ module tb;
   localparam int unsigned RandomBursts = 600;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned ParityBytes = 32;
+  localparam int unsigned MinGap = 6;
+  localparam int unsigned Random = 32'hffff_ffff;
 
   typedef logic [7:0] byte_t;
   typedef byte_t syn_set_t[NumSyn];
@@ -19,7 +16,6 @@ module tb;
   typedef struct {
     syn_set_t    syndrome;
     int unsigned words;
-    bit          undecoded;
     bit          clean;
     int unsigned ended;
   } expected_t;
@@ -134,26 +130,27 @@ module tb;
   endfunction
 
   // Solver model and output check
-  expected_t   expected          [$];
+  expected_t   expected      [$];
   int unsigned cycle;
   int unsigned next_take;
   int unsigned taken;
-  int unsigned taken_undecoded;
   int unsigned taken_clean;
+  int unsigned cut_codewords;
+  int unsigned boundary_cuts;
   int unsigned fec_words;
   int unsigned max_wait;
-  int unsigned tight_completions;
 
-  // The cycle of the next take, predicted from the completions and the solver gap
-  int unsigned predicted_take;
-  int unsigned inserted_waits;
-
+  // The solver takes a set as soon as it can, and then no other for SolverGap cycles
   always @(negedge clk) begin
     syn_ready <= rst_n && cycle >= next_take;
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (word_valid && word_in.has_data && word_in.fec && word_in.cw_last) begin
+        check(!syn_valid || syn_ready, $sformatf(
+              "set %0d completed with the output register still full", taken + expected.size()));
+      end
       if (syn_valid && syn_ready) begin
         expected_t item;
         check(expected.size() != 0, "set without a codeword");
@@ -170,18 +167,18 @@ module tb;
           end
           check(32'(syn_out.words) == item.words, $sformatf(
                 "set %0d: words %0d, expected %0d", taken, syn_out.words, item.words));
-          check(syn_out.undecoded == item.undecoded, $sformatf(
-                "set %0d: undecoded %0b", taken, syn_out.undecoded));
+
+          // A 9-word codeword right behind a full one waits 8 cycles, and nothing waits longer
+          check(cycle - item.ended <= 8, $sformatf(
+                "set %0d taken %0d cycles after its codeword ended", taken, cycle - item.ended));
           if (cycle - item.ended > max_wait) max_wait = cycle - item.ended;
-          if (item.undecoded) taken_undecoded++;
           if (item.clean) taken_clean++;
         end
+        check(!syn_out.undecoded, $sformatf("set %0d marked undecoded", taken));
         taken++;
         next_take = cycle + SolverGap;
       end
       if (word_valid && word_in.has_data && word_in.fec) fec_words++;
-      if (syn_valid && syn_ready && word_valid && word_in.cw_last && word_in.fec)
-        tight_completions++;
       cycle++;
     end
   end
@@ -201,24 +198,32 @@ module tb;
     word_in = word;
   endtask
 
-  // A set that completes in cycle `ended`; returns when the solver will take it
-  function automatic void complete_at(input int unsigned ended);
-    int unsigned take;
-    take = ended + 1;
-    if (predicted_take + SolverGap > take) take = predicted_take + SolverGap;
-    predicted_take = take;
-  endfunction
+  task automatic send_marker(input bit fec, input bit open);
+    usrx_word_t word;
+    word = '0;
+    word.fec = fec;
+    word.cw_last = open;
+    word.burst_last = 1'b1;
+    word.cut = 1'b1;
+    send(word);
+  endtask
 
-  // Idle until a completion `ahead` cycles after the next one finds the output register free
-  task automatic wait_for_free(input int unsigned ahead);
-    while (cycle + ahead + 1 < predicted_take) begin
-      idle(1);
-      inserted_waits++;
+  // Gap of `gap` cycles without data ahead of the next start, with the cut marker somewhere in it
+  task automatic end_burst(input bit cut, input bit fec, input bit open, input int unsigned gap);
+    int unsigned marker_at;
+    marker_at = $urandom_range(gap - 1);
+    for (int index = 0; index < int'(gap); index++) begin
+      if (cut && index == int'(marker_at)) send_marker(fec, open);
+      else idle(1);
     end
   endtask
 
-  // One FEC codeword of `words` words, cut after `keep` words when keep < words, with a
-  // chance of a one-cycle hole before any word
+  function automatic int unsigned random_gap();
+    return MinGap + (($urandom_range(2) == 0) ? 0 : $urandom_range(6));
+  endfunction
+
+  // First `keep` words of a FEC codeword of `words` words, with a chance of a one-cycle hole
+  // before any word but the first. Only a whole codeword expects a set.
   task automatic send_codeword(input int unsigned words, input int unsigned keep,
                                input int unsigned error_count, input bit first_of_burst,
                                input bit last_of_burst, input int unsigned hole_percent);
@@ -228,10 +233,7 @@ module tb;
     usrx_word_t  word;
     expected_t   item;
     int unsigned data_words;
-    int unsigned sent;
-    bit          cut;
     data_words = words - CwParityWords;
-    cut = keep < words;
     data = new[data_words * SymbolsPerWord];
     foreach (data[index]) data[index] = byte_t'($urandom());
     encode(data, codeword);
@@ -240,17 +242,8 @@ module tb;
       received[$urandom_range(received.size()-1)] ^= byte_t'($urandom_range(255, 1));
     end
 
-    // The codeword ends `keep` cycles from its start, or one later with its cut marker
-    wait_for_free(keep - 1 + (cut ? 1 : 0));
-
-    sent = 0;
     for (int index = 0; index < int'(keep); index++) begin
-      if (index != 0 && $urandom_range(99) < hole_percent) begin
-        idle(1);
-      end
-      if (index == int'(keep) - 1) begin
-        wait_for_free(cut ? 1 : 0);
-      end
+      if (index != 0 && $urandom_range(99) < hole_percent) idle(1);
       word = '0;
       word.data = {
         received[4*index], received[4*index+1], received[4*index+2], received[4*index+3]
@@ -258,69 +251,25 @@ module tb;
       word.has_data = 1'b1;
       word.fec = 1'b1;
       word.cw_first = (index == 0);
-      word.cw_last = !cut && index == int'(words) - 1;
+      word.cw_last = index == int'(words) - 1;
       word.parity = index >= int'(data_words);
       word.burst_first = first_of_burst && index == 0;
       word.burst_last = last_of_burst && word.cw_last;
       send(word);
-      sent++;
-    end
-    if (cut) begin
-      word = '0;
-      word.fec = 1'b1;
-      word.cw_last = 1'b1;
-      word.burst_last = 1'b1;
-      word.cut = 1'b1;
-      send(word);
     end
 
-    received = new[keep * SymbolsPerWord] (received);
-    item.syndrome = evaluate(received);
-    item.words = keep;
-    item.undecoded = cut;
-    item.clean = !cut && error_count == 0;
-    item.ended = cycle;
-    if (item.clean) begin
-      for (int j = 0; j < NumSyn; j++) begin
-        check(item.syndrome[j] == 0, "reference: clean codeword with a non-zero syndrome");
+    if (keep == words) begin
+      item.syndrome = evaluate(received);
+      item.words = words;
+      item.clean = error_count == 0;
+      item.ended = cycle;
+      if (item.clean) begin
+        for (int j = 0; j < NumSyn; j++) begin
+          check(item.syndrome[j] == 0, "reference: clean codeword with a non-zero syndrome");
+        end
       end
+      expected.push_back(item);
     end
-    expected.push_back(item);
-    complete_at(cycle);
-  endtask
-
-  // FEC-off segment of up to 54 words, optionally cut, which must leave no set
-  task automatic send_segment(input int unsigned words, input bit first_of_burst,
-                              input bit last_of_burst, input int unsigned cut_after);
-    usrx_word_t word;
-    for (int index = 0; index < int'(words); index++) begin
-      if (cut_after != 0 && index == int'(cut_after)) begin
-        word = '0;
-        word.cw_last = 1'b1;
-        word.burst_last = 1'b1;
-        word.cut = 1'b1;
-        send(word);
-        return;
-      end
-      word = '0;
-      word.data = $urandom();
-      word.has_data = 1'b1;
-      word.cw_first = (index == 0);
-      word.cw_last = index == int'(words) - 1;
-      word.burst_first = first_of_burst && index == 0;
-      word.burst_last = last_of_burst && word.cw_last;
-      send(word);
-    end
-  endtask
-
-  // A marker with no open codeword
-  task automatic send_marker();
-    usrx_word_t word;
-    word = '0;
-    word.fec = 1'b1;
-    word.burst_last = 1'b1;
-    word.cut = 1'b1;
-    send(word);
   endtask
 
   function automatic int unsigned random_errors();
@@ -334,34 +283,145 @@ module tb;
     endcase
   endfunction
 
-  // Worst mix: a full codeword, a 9-word one right behind it, then 11-word bursts 17 apart
-  task automatic worst_mix();
-    int unsigned waits_before;
-    waits_before = inserted_waits;
-    send_codeword(CwWords, CwWords, random_errors(), 1'b1, 1'b0, 0);
-    send_codeword(9, 9, random_errors(), 1'b0, 1'b1, 0);
-    repeat (8) begin
-      idle(6);
-      send_codeword(11, 11, random_errors(), 1'b1, 1'b1, 0);
+  function automatic int unsigned line_words(input bit fec, input int unsigned data_words);
+    return data_words + (fec ? CwParityWords * ((data_words + CwDataWords - 1) / CwDataWords) : 0);
+  endfunction
+
+  // FEC burst of `data_words` data words, cut after `keep` line words unless keep is 0
+  task automatic send_fec_burst(input int unsigned data_words, input int unsigned keep,
+                                input int unsigned error_count, input int unsigned hole_percent,
+                                input int unsigned gap);
+    int unsigned remaining;
+    int unsigned sent;
+    bit          cut;
+    bit          open;
+    cut = keep != 0;
+    if (cut && keep >= line_words(1'b1, data_words)) $fatal(1, "test bug: cut past the burst");
+    remaining = data_words;
+    sent = 0;
+    open = 1'b0;
+    while (remaining != 0 && !(cut && sent == keep)) begin
+      int unsigned chunk;
+      int unsigned words;
+      int unsigned received;
+      chunk = (remaining > CwDataWords) ? CwDataWords : remaining;
+      remaining -= chunk;
+      words = chunk + CwParityWords;
+      received = (cut && keep - sent < words) ? keep - sent : words;
+      send_codeword(words, received, (error_count == Random) ? random_errors() : error_count,
+                    sent == 0, !cut && remaining == 0, hole_percent);
+      sent += received;
+      open = received < words;
     end
-    check(inserted_waits == waits_before, "the worst mix needed extra idle cycles");
+    if (cut && open) cut_codewords++;
+    if (cut && !open) boundary_cuts++;
+    end_burst(cut, 1'b1, open, gap);
+  endtask
+
+  // FEC-off burst in segments of up to 54 words, which must leave no set
+  task automatic send_plain_burst(input int unsigned data_words, input int unsigned keep,
+                                  input int unsigned gap);
+    usrx_word_t word;
+    bit         cut;
+    bit         open;
+    cut  = keep != 0;
+    open = 1'b0;
+    for (int index = 0; index < int'(data_words); index++) begin
+      if (cut && index == int'(keep)) break;
+      word = '0;
+      word.data = $urandom();
+      word.has_data = 1'b1;
+      word.cw_first = index % CwDataWords == 0;
+      word.cw_last = index % CwDataWords == CwDataWords - 1 || index == int'(data_words) - 1;
+      word.burst_first = index == 0;
+      word.burst_last = !cut && index == int'(data_words) - 1;
+      send(word);
+      open = !word.cw_last;
+    end
+    end_burst(cut, 1'b0, open, gap);
+  endtask
+
+  function automatic int unsigned random_data_words();
+    case ($urandom_range(
+        5
+    ))
+      0: return $urandom_range(4, 2);
+      1: return $urandom_range(CwDataWords, 5);
+      2: return CwDataWords;
+      3: return $urandom_range(2 * CwDataWords + 3, CwDataWords + 1);
+      default: return $urandom_range(300, 2);
+    endcase
+  endfunction
+
+  // Wait for the decoder to empty and compare what was taken
+  task automatic settle(input int unsigned sets_before, input int unsigned sets_sent,
+                        input string name);
+    int unsigned waited;
+    waited = 0;
+    while (expected.size() != 0 || syn_valid) begin
+      idle(1);
+      waited++;
+      if (waited > WatchdogCycles) $fatal(1, "watchdog: %0d sets never came", expected.size());
+    end
+    check(taken - sets_before == sets_sent, $sformatf(
+          "%s: %0d sets, expected %0d", name, taken - sets_before, sets_sent));
+  endtask
+
+  // A full codeword with a 9-word one right behind it, then the shortest bursts at the minimum gap
+  task automatic worst_mix();
+    int unsigned sets_before;
+    sets_before = taken;
+    send_fec_burst(CwDataWords + 1, 0, Random, 0, MinGap);
+    repeat (8) send_fec_burst(2, 0, Random, 0, MinGap);
+    settle(sets_before, 10, "worst mix");
+  endtask
+
+  // Three bursts cut after one word, 7 cycles apart, while a set still waits for the solver
+  task automatic truncated_run();
+    int unsigned sets_before;
+    sets_before = taken;
+    send_fec_burst(CwDataWords + 1, 0, Random, 0, MinGap);
+    repeat (3) send_fec_burst(CwDataWords, 1, 0, 0, MinGap);
+    send_fec_burst(2, 0, Random, 0, MinGap);
+    repeat (3) send_fec_burst($urandom_range(CwDataWords, 2), $urandom_range(3, 1), 0, 0, MinGap);
+    send_fec_burst(2, 0, Random, 0, MinGap);
+    settle(sets_before, 4, "truncated run");
+  endtask
+
+  // A codeword cut in its parity between two complete ones with errors
+  task automatic undecoded_between();
+    int unsigned sets_before;
+    sets_before = taken;
+    send_fec_burst(20, 0, 9, 0, MinGap);
+    send_fec_burst(40, 40 + 4, 7, 0, MinGap);
+    send_fec_burst(30, 0, 12, 0, MinGap);
+    send_fec_burst(CwDataWords + 30, CwWords + 12, 5, 0, MinGap);
+    send_fec_burst(2, 0, 16, 0, MinGap);
+    settle(sets_before, 4, "undecoded between decoded");
+  endtask
+
+  // Markers with no open codeword or segment
+  task automatic boundary_cut();
+    int unsigned sets_before;
+    sets_before = taken;
+    send_fec_burst(CwDataWords + 20, CwWords, 3, 0, MinGap);
+    send_fec_burst(2 * CwDataWords + 1, 2 * CwWords, Random, 0, MinGap);
+    send_plain_burst(CwDataWords + 5, CwDataWords, MinGap);
+    send_fec_burst(2, 0, 4, 0, MinGap);
+    settle(sets_before, 4, "cut on a boundary");
   endtask
 
   initial begin
-    int unsigned waited;
-    int unsigned bursts;
     errors = 0;
     checks = 0;
     cycle = 0;
     next_take = 0;
-    predicted_take = 0;
-    inserted_waits = 0;
     taken = 0;
-    taken_undecoded = 0;
     taken_clean = 0;
+    cut_codewords = 0;
+    boundary_cuts = 0;
     fec_words = 0;
     max_wait = 0;
-    tight_completions = 0;
     rst_n = 1'b0;
     word_valid = 1'b0;
     word_in = '0;
@@ -370,63 +430,62 @@ module tb;
     rst_n = 1'b1;
     idle(20);
 
-    // The solver is idle at the start of each mix
+    // Directed cases, each from an idle solver
     worst_mix();
-    idle(40);
-    predicted_take = cycle;
+    truncated_run();
+    undecoded_between();
+    boundary_cut();
     worst_mix();
 
-    // Random bursts: FEC with codewords back to back, FEC-off, and cut ones
-    bursts = 0;
+    // Random bursts at gaps from the minimum, some cut anywhere or on a boundary
     repeat (RandomBursts) begin
       int unsigned kind;
-      int unsigned count;
-      kind  = $urandom_range(9);
-      count = $urandom_range(3, 1);
-      if (kind < 6) begin
-        for (int index = 0; index < int'(count); index++) begin
-          int unsigned words;
-          int unsigned keep;
-          bit          cut;
-          words = $urandom_range(CwWords, 9);
-          cut   = (kind == 5) && index == int'(count) - 1;
-          keep  = cut ? $urandom_range(words - 1, 1) : words;
-          send_codeword(words, keep, random_errors(), index == 0, !cut && index == int'(count) - 1,
-                        (kind == 4) ? 10 : 0);
+      int unsigned data_words;
+      int unsigned total;
+      int unsigned hole_percent;
+      kind = $urandom_range(9);
+      data_words = random_data_words();
+      total = line_words(1'b1, data_words);
+      hole_percent = ($urandom_range(4) == 0) ? 10 : 0;
+      case (kind)
+        0, 1, 2, 3: send_fec_burst(data_words, 0, Random, hole_percent, random_gap());
+        4, 5:
+        send_fec_burst(data_words, $urandom_range(total - 1, 1), Random, hole_percent,
+                       random_gap());
+        6: begin
+          if (data_words > CwDataWords) begin
+            send_fec_burst(data_words, CwWords * $urandom_range((data_words - 1) / CwDataWords, 1),
+                           Random, hole_percent, random_gap());
+          end else begin
+            send_fec_burst(data_words, 0, Random, hole_percent, random_gap());
+          end
         end
-      end else if (kind < 8) begin
-        for (int index = 0; index < int'(count); index++) begin
-          int unsigned words;
-          words = (index == int'(count) - 1) ? $urandom_range(CwDataWords, 1) : CwDataWords;
-          send_segment(words, index == 0, index == int'(count) - 1,
-                       (kind == 7 && index == int'(count) - 1) ? $urandom_range(words, 0) : 0);
+        7:
+        send_plain_burst(data_words, ($urandom_range(1) == 0) ? 0 : $urandom_range(data_words, 1),
+                         random_gap());
+        8: begin
+          repeat ($urandom_range(4, 2)) begin
+              send_fec_burst(data_words, $urandom_range(3, 1), 0, 0, MinGap);
+              end
         end
-      end else if (kind == 8) begin
-        send_codeword(CwWords, CwWords, random_errors(), 1'b1, 1'b0, 0);
-        send_marker();
-      end else begin
-        send_codeword($urandom_range(CwWords, 9), 1, 0, 1'b1, 1'b0, 0);
-      end
-      if ($urandom_range(3) != 0) idle($urandom_range(6, 1));
-      bursts++;
+        default:
+        send_fec_burst(($urandom_range(1) == 0) ? 2 : CwDataWords + 1, 0, Random, 0, MinGap);
+      endcase
     end
+    settle(taken, expected.size(), "random");
 
-    waited = 0;
-    while (expected.size() != 0) begin
-      idle(1);
-      waited++;
-      if (waited > WatchdogCycles) $fatal(1, "watchdog: %0d sets never came", expected.size());
-    end
     idle(40);
     check(!syn_valid, "set left over at the end");
-    check(taken_undecoded > 10 && taken_clean > 10, $sformatf(
-          "too few cut (%0d) or clean (%0d) codewords", taken_undecoded, taken_clean));
-    check(tight_completions != 0, $sformatf(
-          "only %0d sets completed as one was taken", tight_completions));
-    $display("%0d sets (%0d cut, %0d clean), %0d FEC words, %0d completions in a take cycle",
-             taken, taken_undecoded, taken_clean, fec_words, tight_completions);
-    $display("longest wait %0d cycles, %0d idle cycles inserted, %0d checks", max_wait,
-             inserted_waits, checks);
+    check(cut_codewords > 20 && boundary_cuts > 5 && taken_clean > 10, $sformatf(
+          "too few cut (%0d), boundary cut (%0d) or clean (%0d) codewords",
+          cut_codewords,
+          boundary_cuts,
+          taken_clean
+          ));
+    check(max_wait == 8, $sformatf("longest wait %0d cycles, expected 8", max_wait));
+    $display("%0d sets (%0d clean), %0d cut codewords, %0d cuts on a boundary, %0d FEC words",
+             taken, taken_clean, cut_codewords, boundary_cuts, fec_words);
+    $display("longest wait %0d cycles, %0d checks", max_wait, checks);
     if (errors != 0) $fatal(1, "%0d of %0d checks failed", errors, checks);
     $display("PASS");
     $finish;
