@@ -1,0 +1,552 @@
+// Transaction-level reference model of the upstream burst receiver
+
+package olv_usrx_model_pkg;
+
+  import olv_usrx_pkg::*;
+  import olv_usrx_codec_pkg::*;
+
+  // Signed copies of the package sizes, to keep comparisons signed
+  localparam int HeaderWords = int'(XgemHeaderWords);
+  localparam int MessageWords = int'(PloamWords);
+  localparam int DataPerCw = int'(CwDataWords);
+  localparam int ParityPerCw = int'(CwParityWords);
+  localparam int LineWordsPerCw = int'(CwWords);
+
+  localparam int NumCounters = 19;
+  localparam int NumOnuCounters = 4;
+  localparam int CounterMax = 32'hffff_ffff;
+
+  typedef enum int {
+    CntBursts,
+    CntLost,
+    CntMissed,
+    CntTruncated,
+    CntUndescribed,
+    CntExcessWords,
+    CntCodewords,
+    CntCwCorrected,
+    CntSymbols,
+    CntCwFailed,
+    CntHeaderErrors,
+    CntBipErrors,
+    CntXgemFrames,
+    CntHecCorrected,
+    CntHecFailed,
+    CntDelineationLosses,
+    CntPloamReceived,
+    CntPloamDropped,
+    CntCrcFailures
+  } counter_e;
+
+  typedef enum int {
+    IrqHeader,
+    IrqCwFailed,
+    IrqLostMissed,
+    IrqUndescribed,
+    IrqTruncated,
+    IrqXgemHec,
+    IrqPloamDropped,
+    IrqPloamStored
+  } irq_cause_e;
+
+  // One expected PLOAMu message; first_cycle is when its first word came off the line
+  typedef struct {
+    logic [WordW-1:0]  words[PloamWords];
+    logic [OnuIdW-1:0] onu_id;
+    logic              err;
+    longint            first_cycle;
+  } ploam_msg_t;
+
+  typedef struct {
+    usrx_frame_t beat;
+    longint      cycle;
+  } exp_beat_t;
+
+  typedef struct {
+    usrx_status_t record;
+    longint       cycle;
+  } exp_status_t;
+
+  // records counts the status records up to the burst's last one
+  typedef struct {
+    usrx_report_t report;
+    longint       cycle;
+    longint       records;
+  } exp_report_t;
+
+  // One burst as described: its descriptors in push order
+  class usrx_burst;
+    usrx_desc_t desc[$];
+
+    function logic [FrameW-1:0] frame();
+      return desc[0].frame;
+    endfunction
+
+    function logic [TimeW-1:0] start_time();
+      return desc[0].start_time;
+    endfunction
+
+    function int data_words();
+      int total = 2 + (desc[0].ploam ? MessageWords : 0);
+      foreach (desc[i]) total += desc[i].grant;
+      return total;
+    endfunction
+
+    function int line_words();
+      int data = data_words();
+      if (!desc[0].fec) return data;
+      return data + ParityPerCw * ((data + DataPerCw - 1) / DataPerCw);
+    endfunction
+  endclass
+
+  class usrx_model;
+    usrx_config_t config_;
+
+    // Registers the parser depends on
+    bit enable = 1;
+    bit trace = $test$plusargs("trace");
+    logic [PortW-1:0] idle_port = IdlePortDefault;
+
+    // Descriptor side
+    usrx_burst waiting[$];
+    usrx_burst building;
+    longint descriptors_taken;
+    longint records_predicted;
+
+    // Line side
+    typedef enum int {
+      LineExcess,
+      LineReceiving,
+      LineUndescribed
+    } line_state_e;
+    line_state_e line_state = LineExcess;
+    usrx_burst current;
+    logic [WordW-1:0] line_words[$];
+    longint line_cycles[$];
+    int line_length;
+
+    // Predicted outputs, in port order
+    exp_status_t exp_status[$];
+    exp_report_t exp_report[$];
+    exp_beat_t exp_beat[$];
+    ploam_msg_t exp_ploam[$];
+
+    // Counters and interrupt causes
+    longint unsigned counters[NumCounters];
+    longint unsigned onu_counters[][NumOnuCounters];
+    logic [7:0] irq_causes;
+
+    // Codeword totals for the measured figures
+    longint cw_corrected_total;
+    longint cw_failed_total;
+    longint bursts_received;
+
+    function new(usrx_config_t config_value);
+      config_ = config_value;
+      onu_counters = new[config_value.num_onu];
+      hard_reset();
+    endfunction
+
+    function void bump(counter_e index, longint unsigned amount = 1);
+      counters[index] += amount;
+      if (counters[index] > CounterMax) counters[index] = CounterMax;
+    endfunction
+
+    function void clear_counters();
+      foreach (counters[i]) counters[i] = 0;
+    endfunction
+
+    // Every state a reset discards
+    function void hard_reset();
+      enable = 1;
+      idle_port = IdlePortDefault;
+      waiting.delete();
+      building = null;
+      current = null;
+      line_state = LineExcess;
+      line_words.delete();
+      line_cycles.delete();
+      exp_status.delete();
+      exp_report.delete();
+      exp_beat.delete();
+      exp_ploam.delete();
+      clear_counters();
+      foreach (onu_counters[i, j]) onu_counters[i][j] = 0;
+      irq_causes = 0;
+    endfunction
+
+    // The burst in flight as if cut at the reset, for outputs that may already have left
+    function void cut_at_reset(longint cycle);
+      if (line_state == LineReceiving) finish_burst(1, cycle);
+      line_state = LineExcess;
+    endfunction
+
+    // Register writes as seen at the APB port
+    function void apb_write(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+      case (addr)
+        12'h004: begin
+          enable = data[0];
+          if (data[1]) clear_counters();
+        end
+        12'h008: idle_port = data[PortW-1:0];
+        12'h00c: irq_causes &= ~data[7:0];
+        default: ;
+      endcase
+    endfunction
+
+    // One clock edge out of reset: the event, the word, then the descriptor pushed
+    function void step(usrx_phy_t phy, bit push, usrx_desc_t desc, longint cycle);
+      if (enable && (phy.start || phy.lost)) take_event(phy, cycle);
+
+      if (phy.valid) begin
+        case (line_state)
+          LineReceiving: begin
+            line_words.push_back(phy.data);
+            line_cycles.push_back(cycle);
+            if (line_words.size() == line_length) finish_burst(0, cycle);
+          end
+          LineUndescribed: ;
+          default: bump(CntExcessWords);
+        endcase
+      end
+
+      if (push) begin
+        descriptors_taken++;
+        if (building == null) building = new();
+        building.desc.push_back(desc);
+        if (desc.last) begin
+          waiting.push_back(building);
+          building = null;
+        end
+      end
+    endfunction
+
+    function void take_event(usrx_phy_t phy, longint cycle);
+      if (line_state == LineReceiving) finish_burst(1, cycle);
+      line_state = LineExcess;
+
+      while (waiting.size() > 0 && key_older(
+          waiting[0].frame(), waiting[0].start_time(), phy.frame, phy.start_time
+      ))
+      retire_burst(waiting.pop_front(), OutcomeMissed, cycle);
+
+      if (waiting.size() > 0 && waiting[0].frame() == phy.frame &&
+          waiting[0].start_time() == phy.start_time) begin
+        if (phy.lost) begin
+          retire_burst(waiting.pop_front(), OutcomeLost, cycle);
+        end else begin
+          current = waiting.pop_front();
+          line_state = LineReceiving;
+          line_length = current.line_words();
+          line_words.delete();
+          line_cycles.delete();
+        end
+      end else begin
+        bump(CntUndescribed);
+        irq_causes[IrqUndescribed] = 1;
+        if (phy.start) line_state = LineUndescribed;
+      end
+    endfunction
+
+    function usrx_status_t empty_record(usrx_desc_t desc);
+      usrx_status_t record = '0;
+      record.alloc_id = desc.alloc_id;
+      record.frame = desc.frame;
+      return record;
+    endfunction
+
+    function void push_record(usrx_status_t record, longint cycle);
+      exp_status.push_back('{record, cycle});
+      records_predicted++;
+      if (record.crc_fail) bump(CntCrcFailures);
+    endfunction
+
+    function usrx_report_t base_report(usrx_burst burst, usrx_outcome_e outcome);
+      usrx_report_t report = '0;
+      report.onu_id = burst.desc[0].onu_id;
+      report.frame = burst.frame();
+      report.start_time = burst.start_time();
+      report.outcome = outcome;
+      return report;
+    endfunction
+
+    // Lost and missed bursts: empty records, a report with every count 0
+    function void retire_burst(usrx_burst burst, usrx_outcome_e outcome, longint cycle);
+      foreach (burst.desc[i]) push_record(empty_record(burst.desc[i]), cycle);
+      exp_report.push_back('{base_report(burst, outcome), cycle, records_predicted});
+      bump(outcome == OutcomeLost ? CntLost : CntMissed);
+      irq_causes[IrqLostMissed] = 1;
+    endfunction
+
+    // Codewords of the received line words: data words, their damage and the counts
+    function void decode_line(output logic [WordW-1:0] data[$], output bit damaged[$],
+                              output longint data_cycles[$], inout usrx_report_t report);
+      int total_data = current.data_words();
+      int received = line_words.size();
+      logic [WordW-1:0] codeword[$];
+      int symbols, offset, cw_data;
+      bit ok;
+
+      data.delete();
+      damaged.delete();
+      data_cycles.delete();
+      if (!current.desc[0].fec) begin
+        data = line_words;
+        data_cycles = line_cycles;
+        foreach (data[i]) damaged.push_back(0);
+        return;
+      end
+
+      offset = 0;
+      for (int first = 0; first < total_data; first += DataPerCw) begin
+        cw_data = (total_data - first < DataPerCw) ? total_data - first : DataPerCw;
+        if (offset + cw_data + ParityPerCw <= received) begin
+          codeword = line_words[offset:offset+cw_data+ParityPerCw-1];
+          ok = rs_decode(codeword, symbols);
+          report.cw_count++;
+          if (ok) begin
+            if (symbols > 0) report.cw_corrected++;
+            report.symbols += CountW'(symbols);
+          end else begin
+            report.cw_failed++;
+          end
+          for (int i = 0; i < cw_data; i++) begin
+            data.push_back(codeword[i]);
+            damaged.push_back(!ok);
+            data_cycles.push_back(line_cycles[offset+i]);
+          end
+        end else begin
+          // Open codeword at a cut: data as received, damaged, not counted
+          for (int i = offset; i < received && i < offset + cw_data; i++) begin
+            data.push_back(line_words[i]);
+            damaged.push_back(1);
+            data_cycles.push_back(line_cycles[i]);
+          end
+          break;
+        end
+        offset += cw_data + ParityPerCw;
+      end
+    endfunction
+
+    // A matched burst has ended: complete, or cut by an event or a reset
+    function void finish_burst(bit truncated, longint cycle);
+      logic [WordW-1:0] data[$];
+      bit damaged[$];
+      longint data_cycles[$];
+      usrx_report_t report = base_report(current, OutcomeOk);
+      logic [63:0] header;
+      int flipped, position, received, grant, payload_first;
+      bit header_ok;
+      usrx_status_t record;
+      logic [WordW-1:0] bip;
+
+      line_state = LineExcess;
+      bursts_received++;
+      decode_line(data, damaged, data_cycles, report);
+      received  = data.size();
+
+      // FS header
+      header_ok = hec_decode({32'd0, data[0]}, FsHeaderW, header, flipped);
+      if (!header_ok || header[31:22] != current.desc[0].onu_id) begin
+        report.outcome = header_ok ? OutcomeOnuMismatch : OutcomeHeaderFail;
+        report.ind = header_ok ? header[21:13] : '0;
+        foreach (current.desc[i]) push_record(empty_record(current.desc[i]), cycle);
+        close_report(report, cycle);
+        return;
+      end
+      report.ind = header[21:13];
+
+      // PLOAMu
+      position   = 1;
+      if (current.desc[0].ploam) begin
+        if (received >= position + MessageWords) begin
+          ploam_msg_t message;
+          message.err = 0;
+          for (int i = 0; i < MessageWords; i++) begin
+            message.words[i] = data[position+i];
+            message.err |= damaged[position+i];
+          end
+          message.onu_id = current.desc[0].onu_id;
+          message.first_cycle = data_cycles[position];
+          exp_ploam.push_back(message);
+        end else begin
+          // Cut short, even before its first word: dropped and counted once
+          bump(CntPloamDropped);
+          irq_causes[IrqPloamDropped] = 1;
+        end
+        position += MessageWords;
+      end
+
+      // Allocations
+      foreach (current.desc[i]) begin
+        record = empty_record(current.desc[i]);
+        grant = current.desc[i].grant;
+        payload_first = position;
+        if (current.desc[i].dbru && grant >= 1) begin
+          payload_first++;
+          if (position < received) begin
+            record.dbru = 1;
+            record.bufocc = data[position][31:8];
+            record.crc_fail = crc8(data[position][31:8]) != data[position][7:0];
+          end
+        end
+        record.words = RxWordsW'(delineate(
+            data,
+            damaged,
+            payload_first,
+            position + grant - payload_first,
+            current.desc[i],
+            report,
+            cycle
+        ));
+        push_record(record, cycle);
+        position += grant;
+      end
+
+      if (truncated) begin
+        report.outcome = OutcomeTruncated;
+      end else begin
+        bip = '0;
+        foreach (data[i]) bip ^= data[i];
+        report.bip_errors = BipW'(popcount32(bip));
+      end
+      close_report(report, cycle);
+    endfunction
+
+    // XGEM delineation of one allocation; returns the words of non-idle frames received
+    function int delineate(const ref logic [WordW-1:0] data[$], const ref bit damaged[$],
+                           input int first, input int length, input usrx_desc_t desc,
+                           inout usrx_report_t report, input longint cycle);
+      int received = data.size() - first;
+      int position = 0;
+      int words = 0;
+      int frame_words, payload_received, flipped;
+      logic [63:0] header;
+      logic [PliW-1:0] pli;
+      bit err, cut;
+      usrx_frame_t beat;
+
+      if (received > length) received = length;
+      while (length - position >= HeaderWords && position + HeaderWords <= received) begin
+        if (!hec_decode(
+                {data[first+position], data[first+position+1]}, XgemHeaderW, header, flipped
+            )) begin
+          report.hec_failures++;
+          bump(CntHecFailed);
+          bump(CntDelineationLosses);
+          irq_causes[IrqXgemHec] = 1;
+          break;
+        end
+        if (flipped > 0) bump(CntHecCorrected);
+
+        pli = header[63:50];
+        frame_words = HeaderWords + (int'(pli) + 3) / 4;
+        if (frame_words > length - position) begin
+          if (trace)
+            $display(
+                "model: alloc %0d frame of %0d words at %0d of %0d does not fit",
+                desc.alloc_id,
+                frame_words,
+                position,
+                length
+            );
+          bump(CntDelineationLosses);
+          irq_causes[IrqXgemHec] = 1;
+          break;
+        end
+
+        if (header[47:32] == idle_port) begin
+          position += frame_words;
+          continue;
+        end
+
+        // Frame passed on, maybe cut short
+        payload_received = received - position - HeaderWords;
+        if (payload_received > frame_words - HeaderWords)
+          payload_received = frame_words - HeaderWords;
+        cut = payload_received < frame_words - HeaderWords;
+        err = damaged[first+position] | damaged[first+position+1];
+        for (int i = 0; i < payload_received; i++) err |= damaged[first+position+2+i];
+        words += HeaderWords + payload_received;
+        bump(CntXgemFrames);
+
+        beat = '0;
+        beat.pli = pli;
+        beat.key_index = header[49:48];
+        beat.port_id = header[47:32];
+        beat.options = header[31:14];
+        beat.lf = header[13];
+        beat.alloc_id = desc.alloc_id;
+        beat.onu_id = current.desc[0].onu_id;
+        if (pli == 0) begin
+          beat.sof   = 1;
+          beat.eof   = 1;
+          beat.bytes = 0;
+          beat.err   = err;
+          exp_beat.push_back('{beat, cycle});
+        end else begin
+          for (int i = 0; i < payload_received; i++) begin
+            beat.data  = data[first+position+2+i];
+            beat.sof   = i == 0;
+            beat.eof   = !cut && i == payload_received - 1;
+            beat.bytes = (beat.eof && pli[1:0] != 0) ? ByteCountW'(pli[1:0]) : ByteCountW'(4);
+            beat.err   = beat.eof ? err : 1'b0;
+            exp_beat.push_back('{beat, cycle});
+          end
+          if (cut) begin
+            beat.data  = '0;
+            beat.sof   = payload_received == 0;
+            beat.eof   = 1;
+            beat.bytes = 0;
+            beat.err   = 1;
+            exp_beat.push_back('{beat, cycle});
+          end
+        end
+        if (cut) break;
+        position += frame_words;
+      end
+      return words;
+    endfunction
+
+    function void close_report(usrx_report_t report, longint cycle);
+      exp_report.push_back('{report, cycle, records_predicted});
+      cw_corrected_total += report.cw_corrected;
+      cw_failed_total += report.cw_failed;
+
+      bump(CntBursts);
+      if (report.outcome == OutcomeTruncated) begin
+        bump(CntTruncated);
+        irq_causes[IrqTruncated] = 1;
+      end
+      if (report.outcome inside {OutcomeHeaderFail, OutcomeOnuMismatch}) begin
+        bump(CntHeaderErrors);
+        irq_causes[IrqHeader] = 1;
+      end
+      if (report.cw_failed > 0) irq_causes[IrqCwFailed] = 1;
+      bump(CntCodewords, report.cw_count);
+      bump(CntCwCorrected, report.cw_corrected);
+      bump(CntSymbols, report.symbols);
+      bump(CntCwFailed, report.cw_failed);
+      bump(CntBipErrors, report.bip_errors);
+
+      if (report.onu_id < config_.num_onu) begin
+        onu_add(report.onu_id, 0, report.symbols);
+        onu_add(report.onu_id, 1, report.cw_failed);
+        onu_add(report.onu_id, 2, report.bip_errors);
+        onu_add(report.onu_id, 3, report.hec_failures);
+      end
+    endfunction
+
+    function void onu_add(int onu, int index, longint unsigned amount);
+      onu_counters[onu][index] += amount;
+      if (onu_counters[onu][index] > CounterMax) onu_counters[onu][index] = CounterMax;
+    endfunction
+
+    // The scoreboard tells the model whether the block stored or dropped each message
+    function void ploam_outcome(bit stored);
+      bump(stored ? CntPloamReceived : CntPloamDropped);
+      irq_causes[stored?IrqPloamStored : IrqPloamDropped] = 1;
+    endfunction
+  endclass
+
+endpackage

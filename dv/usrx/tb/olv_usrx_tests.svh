@@ -1,0 +1,1063 @@
+// Tests of the upstream burst receiver, selected by +TEST=name
+
+usrx_plan plans[$];
+
+function automatic int random_onu();
+  return $urandom_range(3, 0) == 0 ? $urandom_range(1023, 0) :
+      $urandom_range(TbConfig.num_onu - 1, 0);
+endfunction
+
+function automatic usrx_plan add(usrx_plan plan, bit seal = 1);
+  if (seal) env.builder.seal(plan);
+  plans.push_back(plan);
+  return plan;
+endfunction
+
+function automatic usrx_plan add_random(bit fec, int data_words, int max_allocs = 4);
+  return add(env.builder.random_burst(random_onu(), fec, data_words, max_allocs));
+endfunction
+
+// One allocation with a DBRu word and room for a few frames
+function automatic usrx_plan simple_burst(bit fec, int grant = 40, bit ploam = 0, bit dbru = 1);
+  return env.builder.burst(random_onu(), fec, ploam, '{grant}, '{dbru});
+endfunction
+
+task automatic run_and_check();
+  env.run(plans);
+  plans.delete();
+  env.drain();
+  env.check_registers();
+endtask
+
+function automatic void figure(string name, string value);
+  $display("FIGURE %s %s %s", env.test_name, name, value);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Clean bursts
+// ---------------------------------------------------------------------------
+
+task automatic test_clean(bit fec);
+  for (int i = 0; i < 30; i++) void'(add_random(fec, $urandom_range(200, 3)));
+  for (int i = 0; i < 4; i++) void'(add_random(fec, $urandom_range(800, 300)));
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Schedule faults
+// ---------------------------------------------------------------------------
+
+task automatic test_lost();
+  usrx_plan plan;
+  for (int i = 0; i < 24; i++) begin
+    plan = add_random(i % 2, $urandom_range(150, 3));
+    if (i % 3 == 1) plan.kind = EventLost;
+  end
+  void'(add_random(1, 60));
+  run_and_check();
+endtask
+
+task automatic test_missed();
+  usrx_plan plan;
+  for (int i = 0; i < 24; i++) begin
+    plan = add_random(i % 2, $urandom_range(150, 3));
+    if (i % 4 == 1 || i % 4 == 2) plan.kind = EventNone;
+  end
+  void'(add_random(1, 60));
+  run_and_check();
+endtask
+
+// Undescribed starts and lost events, descriptors after their event, and a last descriptor
+// pushed in the very cycle of its start
+task automatic test_undescribed();
+  usrx_plan plan;
+  for (int i = 0; i < 20; i++) begin
+    case (i % 5)
+      1: void'(add(env.builder.undescribed($urandom_range(90, 1)), 0));
+      2: begin
+        plan = add(env.builder.undescribed(0), 0);
+        plan.kind = EventLost;
+      end
+      3: begin
+        plan = add_random(1, $urandom_range(120, 3));
+        plan.late = 1;
+      end
+      default: void'(add_random(i % 2, $urandom_range(120, 3)));
+    endcase
+  end
+  void'(add_random(1, 40));
+  env.run(plans);
+  plans.delete();
+
+  same_cycle_push();
+  void'(add_random(0, 30));
+  run_and_check();
+endtask
+
+task automatic same_cycle_push();
+  usrx_plan plan = env.builder.sealed_burst(random_onu(), 0, 0, '{8, 5}, '{1, 0});
+  env.wait_cycles(20);
+  env.push_desc(plan.desc[0]);
+  @(posedge clk);
+  vif.desc_valid <= 1;
+  vif.desc <= plan.desc[1];
+  vif.phy_valid <= 1;
+  vif.phy_start <= 1;
+  vif.phy_data <= plan.line[0];
+  vif.phy_frame <= plan.frame;
+  vif.phy_start_time <= plan.start_time;
+  @(posedge clk);
+  env.check(vif.desc_ready, "last descriptor not taken in the cycle of its start");
+  vif.desc_valid <= 0;
+  vif.phy_start  <= 0;
+  for (int w = 1; w < plan.line.size(); w++) begin
+    vif.phy_data <= plan.line[w];
+    @(posedge clk);
+  end
+  vif.phy_valid <= 0;
+endtask
+
+// Bursts cut at many points, with and without FEC
+task automatic test_truncated();
+  usrx_plan plan;
+  int points[$];
+  for (int i = 0; i < 28; i++) begin
+    bit fec = i % 2;
+    plan = env.builder.burst(random_onu(), fec, i % 4 < 2, '{20, 50, 0, 30}, '{1, 1, 1, 0});
+    env.builder.seal(plan);
+    points = '{1, 2, 5, 14, 15, 16, 20, 40, 54, 55, 62, 63, 80, plan.line.size() - 1};
+    plan.send_words = points[i%points.size()] + (i >= points.size() ? $urandom_range(3, 0) : 0);
+    plan.hole_percent = (i % 5 == 0) ? 20 : 0;
+    plans.push_back(plan);
+
+    // The cut comes from a start, a lost event or an undescribed start
+    case (i % 3)
+      1: begin
+        plan = add(env.builder.undescribed(0), 0);
+        plan.kind = EventLost;
+      end
+      2: void'(add(env.builder.undescribed($urandom_range(20, 1)), 0));
+      default: ;
+    endcase
+    void'(add_random(1, $urandom_range(60, 3)));
+  end
+  run_and_check();
+endtask
+
+task automatic test_overlong();
+  usrx_plan plan;
+  for (int i = 0; i < 16; i++) begin
+    plan = add_random(i % 2, $urandom_range(100, 3));
+    plan.extra_words = (i % 3 == 0) ? 0 : $urandom_range(40, 1);
+  end
+  plans[0].gap = 10;
+  run_and_check();
+  wait_excess_before_start();
+endtask
+
+// Words before the first start after reset are excess too
+task automatic wait_excess_before_start();
+  usrx_plan plan;
+  env.reset();
+  repeat (7) begin
+    vif.phy_valid <= 1;
+    vif.phy_data  <= $urandom();
+    @(posedge clk);
+  end
+  vif.phy_valid <= 0;
+  void'(add_random(1, 30));
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Content faults
+// ---------------------------------------------------------------------------
+
+task automatic test_fs_hec();
+  usrx_plan plan;
+  for (int i = 0; i < 24; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(120, 3));
+    env.builder.flip_fs_header(plan, i % 4);
+    void'(add(plan));
+  end
+  void'(add_random(0, 20));
+  run_and_check();
+endtask
+
+task automatic test_onu_mismatch();
+  usrx_plan plan;
+  for (int i = 0; i < 16; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(120, 3));
+    if (i % 2 == 0) env.builder.wrong_onu(plan);
+    if (i % 4 == 0) env.builder.flip_fs_header(plan, 1);
+    void'(add(plan));
+    if (i % 8 == 0) plans[$].send_words = 5;
+  end
+  void'(add_random(0, 20));
+  run_and_check();
+endtask
+
+task automatic test_dbru_crc();
+  usrx_plan plan;
+  for (int i = 0; i < 16; i++) begin
+    plan = env.builder.burst(random_onu(), i % 2, 0, '{1, 6, 12, 0}, '{1, 1, 1, 1});
+    foreach (plan.dbru_positions[j]) if ($urandom_range(1, 0)) env.builder.bad_crc(plan, j);
+    void'(add(plan));
+  end
+  run_and_check();
+endtask
+
+task automatic test_bip();
+  usrx_plan plan;
+  for (int i = 0; i < 12; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(120, 3));
+    env.builder.seal(plan, i % 3 == 0 ? '0 : $urandom());
+    plans.push_back(plan);
+  end
+  run_and_check();
+endtask
+
+// Codewords at 16 symbol errors and beyond, scattered and clustered, data and parity
+task automatic test_cw_failed();
+  usrx_plan plan;
+  for (int i = 0; i < 14; i++) begin
+    plan = env.builder.random_burst(random_onu(), 1, $urandom_range(300, 40));
+    env.builder.seal(plan);
+    for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, (c + i) % 3 == 0 ? 16 : $urandom_range(30, 17), i % 3,
+                              i % 2);
+    plans.push_back(plan);
+  end
+  run_and_check();
+endtask
+
+task automatic test_xgem_hec();
+  usrx_plan plan;
+  for (int i = 0; i < 20; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(200, 20));
+    foreach (plan.header_positions[j])
+    if ($urandom_range(2, 0) == 0) env.builder.flip_xgem_header(plan, j, $urandom_range(3, 1));
+    void'(add(plan));
+  end
+  run_and_check();
+endtask
+
+task automatic test_pli_overrun();
+  usrx_plan plan;
+  for (int i = 0; i < 12; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(200, 20));
+    if (plan.header_positions.size() > 0)
+      env.builder.overrun_pli(plan, $urandom_range(plan.header_positions.size() - 1, 0));
+    void'(add(plan));
+  end
+  run_and_check();
+endtask
+
+// Allocations of 0 to 4 words, and remainders of 0 and 1 word after the frames
+task automatic test_short_remainder();
+  usrx_plan plan;
+  env.builder.fill_percent = 0;
+  for (int i = 0; i < 20; i++) begin
+    plan = env.builder.burst(
+        random_onu(),
+        i % 2,
+        0,
+        '{0, 1, 2, 3, 4, $urandom_range(30, 5)},
+        '{i % 2, 1, 0, 1, 0, i % 3 == 0}
+    );
+    void'(add(plan));
+  end
+
+  // Bursts of a header and a trailer only
+  void'(add(env.builder.burst(random_onu(), 1, 0, '{0}, '{1})));
+  void'(add(env.builder.burst(random_onu(), 0, 0, '{0, 0}, '{0, 1})));
+  void'(add(env.builder.burst(random_onu(), 1, 1, '{0}, '{0})));
+  void'(add_random(1, 20));
+  run_and_check();
+endtask
+
+task automatic test_idle_frames();
+  usrx_plan plan;
+  env.builder.idle_percent = 50;
+  env.builder.pli_zero_percent = 30;
+  for (int i = 0; i < 12; i++) void'(add_random(i % 2, $urandom_range(200, 20)));
+  run_and_check();
+
+  // Another idle Port-ID; frames on 0xFFFF are then ordinary
+  env.reg_write(RegIdlePort, 32'h0000_1234);
+  env.builder.idle_port = 16'h1234;
+  for (int i = 0; i < 8; i++) begin
+    plan = env.builder.random_burst(random_onu(), i % 2, $urandom_range(200, 20));
+    if (plan.header_positions.size() > 0) begin
+      logic [63:0] header;
+      int word = plan.header_positions[0];
+      header = env.builder.xgem_header(4, 16'hffff);
+      header = {plan.data[word][31:18], header[49:0]};
+      header = hec_encode(header, XgemHeaderW);
+      plan.data[word] = header[63:32];
+      plan.data[word+1] = header[31:0];
+    end
+    void'(add(plan));
+  end
+  run_and_check();
+endtask
+
+// PLOAMu messages cut before their first word, inside and just after their twelfth
+task automatic test_ploam_cut();
+  usrx_plan plan;
+  int points[4] = '{1, 2, 7, 13};
+  for (int i = 0; i < 8; i++) begin
+    plan = add(env.builder.burst(random_onu(), i / 4, 1, '{4}, '{1}));
+    plan.send_words = points[i%4];
+    void'(add(env.builder.burst(random_onu(), 0, 0, '{4}, '{1})));
+  end
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Queues
+// ---------------------------------------------------------------------------
+
+task automatic test_ploam_full();
+  usrx_plan plan;
+  env.ready_percent = 0;
+  for (int i = 0; i < 12; i++) void'(add(env.builder.burst(random_onu(), i % 2, 1, '{4}, '{1})));
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(400);
+  env.ready_percent = 100;
+  env.wait_cycles(200);
+
+  env.ready_percent = 15;
+  for (int i = 0; i < 30; i++) begin
+    plan = add(env.builder.burst(random_onu(), i % 2, 1, '{$urandom_range(8, 0)}, '{1}));
+    plan.gap = $urandom_range(20, MinStartGap);
+  end
+  run_and_check();
+  env.check(env.ploam_dropped_seen > 0, "no PLOAMu message was dropped");
+endtask
+
+// Descriptors pushed far ahead of a line that starts late
+task automatic test_desc_full();
+  env.strict_queue_limits = 1;
+  for (int i = 0; i < 3 * TbConfig.burst_depth; i++) begin
+    void'(add(env.builder.burst(random_onu(), i % 2, 0, '{3, 2, 4, 1, 2}, '{1, 0, 1, 0, 1})));
+  end
+  plans[0].gap = 600;
+  fork
+    env.run(plans);
+    begin
+      int low = 0;
+      env.wait_cycles(400);
+      repeat (100) begin
+        @(posedge clk);
+        if (!vif.desc_ready && vif.desc_valid) low++;
+      end
+      env.check(low == 100, $sformatf("desc_ready high %0d times with the queue full", 100 - low));
+    end
+  join
+  plans.delete();
+  env.drain();
+  env.check_registers();
+endtask
+
+// ---------------------------------------------------------------------------
+// Design-review cases
+// ---------------------------------------------------------------------------
+
+function automatic usrx_plan full_codeword_burst(int codewords);
+  int grant = codewords * DataPerCw - 2;
+  return env.builder.burst(random_onu(), 1, 0, '{grant}, '{1});
+endfunction
+
+task automatic line_rate_figures(longint cycles_start, longint words_start);
+  longint cycles = env.last_word_cycle - cycles_start;
+  longint words = env.words_sent - words_start;
+  int high_water = buffer_high_water();
+  logic [ApbDataW-1:0] corrected, failed;
+  env.reg_read(RegCounter + 4 * CntCwCorrected, corrected);
+  env.reg_read(RegCounter + 4 * CntCwFailed, failed);
+  figure(
+      "line_rate", $sformatf(
+      "%0d words in %0d cycles (%0.3f words a cycle)", words, cycles, real'(words) / real'(cycles)
+      ));
+  figure("line_stalls", $sformatf("%0d max %0d", env.stalls, env.max_stall));
+  figure("cw_corrected", $sformatf("%0d, model %0d", corrected, env.model.cw_corrected_total));
+  figure("cw_failed", $sformatf("%0d, model %0d", failed, env.model.cw_failed_total));
+  figure("buffer_high_water", $sformatf("%0d of %0d", high_water, TbConfig.buf_depth));
+  env.check(corrected == env.model.cw_corrected_total && failed == env.model.cw_failed_total,
+            "corrected or failed codewords differ from the model");
+  env.check(high_water <= TbConfig.buf_depth, "delay buffer high-water mark above its depth");
+  env.check(env.stalls == 0, "line rate not sustained: the line waited for descriptors");
+endtask
+
+// At least 3,500 words of full codewords, each with 16 symbol errors
+task automatic test_review_u1();
+  usrx_plan plan;
+  longint   corrected_before;
+  env.stall_is_error = 1;
+  for (int i = 0; i < 3; i++) begin
+    plan = full_codeword_burst(57);
+    env.builder.seal(plan);
+    for (int c = 0; c < 57; c++) env.builder.symbol_errors(plan, c, 16, 0, c % 2);
+    plan.gap = i == 0 ? 80 : MinStartGap;
+    plans.push_back(plan);
+  end
+  env.check(plans[0].line.size() >= 3500, "review u1 burst shorter than 3,500 words");
+  run_and_check();
+
+  // Nothing lost: every codeword decoded and corrected
+  env.check(
+      env.model.counters[CntCodewords] == 171 && env.model.counters[CntCwCorrected] == 171 &&
+            env.model.counters[CntSymbols] == 171 * 16,
+      "review u1 codeword totals");
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// Errors early in the data of one codeword and late in the parity of the next, then random
+task automatic test_review_u2();
+  usrx_plan plan;
+  env.stall_is_error = 1;
+  for (int i = 0; i < 6; i++) begin
+    plan = full_codeword_burst(8 + i);
+    env.builder.seal(plan);
+    for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, 16, c % 2 ? 2 : 1, 0);
+    plan.gap = i == 0 ? 80 : MinStartGap;
+    plans.push_back(plan);
+  end
+  for (int i = 0; i < 30; i++) begin
+    plan = env.builder.random_burst(random_onu(), 1, $urandom_range(400, 3));
+    env.builder.seal(plan);
+    for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, $urandom_range(9, 0) == 0 ? $urandom_range(40, 17
+                              ) : $urandom_range(16, 1), $urandom_range(2, 0), $urandom_range(1, 0
+                              ));
+    plan.gap = MinStartGap;
+    plans.push_back(plan);
+  end
+  run_and_check();
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// Reset in mid-burst with later bursts pushed, a full queue, a lost pulse that never came and a
+// frame-number wrap
+task automatic test_review_u3();
+  usrx_plan plan;
+  env.strict_queue_limits = 1;
+  env.builder.frame = 16'hfffd;
+  for (int i = 0; i < 8; i++) void'(add_random(1, $urandom_range(300, 100)));
+  plans[0].gap = 40;
+  reset_during(2, 37);
+
+  // Full descriptor queue across the wrap, then a burst whose lost pulse never comes
+  env.builder.frame = 16'hfffe;
+  env.builder.new_frame_percent = 100;
+  for (int i = 0; i < 2 * TbConfig.burst_depth + 4; i++)
+    void'(add(env.builder.burst(random_onu(), 1, i == 0, '{2, 3}, '{1, 1})));
+  plans[0].gap = 400;
+  plans[3].kind = EventNone;
+  plans[plans.size()-3].kind = EventNone;
+  run_and_check();
+  env.check(env.model.counters[CntMissed] == 2, "review u3: two missed bursts");
+  env.check(env.builder.frame < 16'h0100, "review u3: frame numbers did not wrap");
+endtask
+
+// A full codeword with a 9-word last codeword, then 16 and more minimum bursts 6 cycles apart
+task automatic test_review_u4();
+  usrx_plan plan;
+  env.stall_is_error = 1;
+  plan = env.builder.burst(random_onu(), 1, 0, '{53}, '{1});
+  env.builder.seal(plan);
+  env.check(plan.line.size() == LineWordsPerCw + 9, "review u4 first burst shape");
+  env.builder.symbol_errors(plan, 0, 16, 0, 0);
+  env.builder.symbol_errors(plan, 1, 16, 0, 0);
+  plan.gap = 80;
+  plans.push_back(plan);
+  for (int i = 0; i < 24; i++) begin
+    plan = env.builder.burst(random_onu(), 1, 0, '{1}, '{i % 2});
+    env.builder.seal(plan);
+    env.builder.symbol_errors(plan, 0, i % 4 == 3 ? 17 : 16, 0, i % 2);
+    env.check(plan.line.size() == 11, "review u4 minimum burst shape");
+    plan.gap = MinStartGap;
+    plans.push_back(plan);
+  end
+  run_and_check();
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Random traffic
+// ---------------------------------------------------------------------------
+
+class random_knobs;
+  rand int data_words;
+  rand int gap;
+  rand int fault;
+  rand bit fec;
+  constraint shape_c {
+    data_words dist {
+      [  3 :   20] :/ 40,
+      [ 21 :  200] :/ 45,
+      [201 : 1200] :/ 15
+    };
+    gap dist {
+      MinStartGap :/ 50,
+      [MinStartGap + 1 : 40] :/ 50
+    };
+    fault inside {[0 : 99]};
+    fec dist {
+      1 :/ 3,
+      0 :/ 1
+    };
+  }
+endclass
+
+task automatic test_random(int bursts);
+  usrx_plan plan;
+  random_knobs knobs = new();
+  int faults;
+  env.ready_percent = 60;
+  env.desc_gap_max  = 2;
+  for (int i = 0; i < bursts; i++) begin
+    env.check(knobs.randomize() == 1, "randomize");
+    faults = (i == bursts - 1) ? 99 : knobs.fault;
+    if (faults == 0) begin
+      plan = add(env.builder.undescribed($urandom_range(50, 1)), 0);
+    end else begin
+      plan = env.builder.random_burst(random_onu(), knobs.fec, knobs.data_words);
+      case (faults)
+        1: env.builder.flip_fs_header(plan, $urandom_range(3, 1));
+        2: env.builder.wrong_onu(plan);
+        3, 4:
+        foreach (plan.header_positions[j])
+        if ($urandom_range(3, 0) == 0) env.builder.flip_xgem_header(plan, j, $urandom_range(3, 1));
+        5:
+        if (plan.header_positions.size() > 0 && !$test$plusargs("no_overrun"))
+          env.builder.overrun_pli(plan, $urandom_range(plan.header_positions.size() - 1, 0));
+        6: foreach (plan.dbru_positions[j]) env.builder.bad_crc(plan, j);
+        default: ;
+      endcase
+      env.builder.seal(plan, faults == 7 ? $urandom() : 0);
+      if (knobs.fec && faults >= 8 && faults < 40)
+        for (int c = 0; c < env.builder.codewords(plan); c++)
+        env.builder.symbol_errors(plan, c, (faults < 12 && !$test$plusargs("no_failed_cw"
+                                  )) ? $urandom_range(40, 0) : $urandom_range(16, 0),
+                                  $urandom_range(2, 0), $urandom_range(1, 0));
+      if (!knobs.fec && faults >= 8 && faults < 12)
+        env.builder.line_bit_errors(plan, $urandom_range(3, 1));
+      case (faults)
+        90: plan.kind = EventLost;
+        91: plan.kind = EventNone;
+        92: plan.send_words = $urandom_range(plan.line.size() - 1, 1);
+        93: plan.extra_words = $urandom_range(30, 1);
+        94: plan.late = 1;
+        95: plan.hole_percent = 10;
+        default: ;
+      endcase
+      plans.push_back(plan);
+    end
+    plan.gap = knobs.gap;
+  end
+  // PLOAMu backpressure in phases, from none to a port held almost closed
+  fork
+    begin
+      fork
+        forever begin
+          env.ready_percent = $urandom_range(2, 0) == 0 ? $urandom_range(2, 0) : 100;
+          env.wait_cycles($urandom_range(8000, 200));
+        end
+      join_none
+      env.run(plans);
+      disable fork;
+    end
+  join
+  plans.delete();
+  env.drain();
+  env.check_registers();
+  figure("bursts", $sformatf("%0d in %0d cycles", bursts, env.last_word_cycle - env.first_word_cycle
+         ));
+  figure("ploam", $sformatf("%0d stored, %0d dropped", env.ploam_matched, env.ploam_dropped_seen));
+endtask
+
+// ---------------------------------------------------------------------------
+// Resets
+// ---------------------------------------------------------------------------
+
+task automatic reset_during(int plan_index, int delay);
+  // The inner fork keeps disable fork away from the PLOAMu ready driver
+  fork
+    begin
+      fork
+        env.run(plans);
+        begin
+          while (!plans[plan_index].event_sent) @(posedge clk);
+          env.wait_cycles(delay);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  plans.delete();
+  env.reset($urandom_range(6, 1));
+endtask
+
+task automatic test_reset_mid_burst();
+  for (int round = 0; round < 4; round++) begin
+    void'(add_random(1, 40));
+    void'(add_random(round % 2, 600));
+    for (int i = 0; i < 4; i++) void'(add_random(1, 50));
+    reset_during(1, 20 + 100 * round);
+  end
+  for (int i = 0; i < 10; i++) void'(add_random(i % 2, $urandom_range(200, 3)));
+  run_and_check();
+endtask
+
+task automatic test_reset_mid_traffic();
+  for (int round = 0; round < 4; round++) begin
+    for (int i = 0; i < 20; i++) void'(add_random(i % 2, $urandom_range(80, 3)));
+    env.ready_percent = 30;
+    reset_during(12 + round, $urandom_range(12, 0));
+  end
+  for (int i = 0; i < 10; i++) void'(add_random(i % 2, $urandom_range(200, 3)));
+  run_and_check();
+endtask
+
+// A descriptor, a start and an APB access all in the first cycle out of reset
+task automatic test_reset_first_cycle();
+  usrx_plan plan;
+  logic [ApbDataW-1:0] value;
+  for (int round = 0; round < 3; round++) begin
+    plan = env.builder.sealed_burst(random_onu(), round % 2, 0, '{6}, '{1});
+    void'(add_random(1, 20));
+    env.run(plans);
+    plans.delete();
+    env.drain();
+
+    @(negedge clk);
+    vif.rst_n = 0;
+    env.idle_inputs();
+    repeat (3) @(negedge clk);
+    vif.rst_n = 1;
+    @(posedge clk);
+    // Inputs set at the second edge are taken at the first edge out of reset
+    @(posedge clk);
+    vif.desc_valid <= 1;
+    vif.desc <= plan.desc[0];
+    vif.phy_valid <= 1;
+    vif.phy_data <= $urandom();
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= 0;
+    vif.paddr <= RegId;
+    @(posedge clk);
+    env.check(vif.desc_ready, "descriptor not taken in the first cycle out of reset");
+    vif.phy_valid <= 0;
+    vif.penable   <= 1;
+    fork
+      begin
+        while (!vif.desc_ready) @(posedge clk);
+        vif.desc_valid <= 0;
+      end
+      begin
+        do @(posedge clk); while (!vif.pready);
+        env.check(vif.prdata == IdValue, "ID read in the first cycles out of reset");
+        vif.psel <= 0;
+        vif.penable <= 0;
+      end
+    join
+
+    figure("desc_ready_rise", $sformatf("edge %0d after rst_n rose", env.ready_rise_edge));
+
+    // The descriptor taken is matched by the next start
+    plans.push_back(plan);
+    plan.push = 0;
+    plan.gap  = 3;
+    void'(add_random(0, 20));
+    env.run(plans);
+    plans.delete();
+  end
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Registers
+// ---------------------------------------------------------------------------
+
+task automatic test_regs();
+  logic [ApbAddrW-1:0] unmapped[5] = '{12'h014, 12'h034, 12'h0fc, 12'h14c, 12'hffc};
+  logic [ApbDataW-1:0] value;
+  logic [ApbDataW-1:0] unused;
+  bit err;
+  usrx_plan plan;
+
+  env.reg_read(RegId, value);
+  env.check(value == IdValue, $sformatf("ID reads %08x", value));
+  env.reg_read(RegCtrl, value);
+  env.check(value == 32'h1, $sformatf("CTRL after reset reads %08x", value));
+  env.reg_read(RegIdlePort, value);
+  env.check(value == 32'hffff, $sformatf("IDLE_PORT after reset reads %08x", value));
+  env.reg_read(RegIrqMask, value);
+  env.check(value == 0, $sformatf("IRQ_MASK after reset reads %08x", value));
+
+  // Unmapped addresses and read-only registers
+  foreach (unmapped[i]) begin
+    logic [ApbAddrW-1:0] addr = unmapped[i];
+    env.apb(0, addr, '0, value, err);
+    env.check(err && value == 0, $sformatf("read of %03x: pslverr %0d data %08x", addr, err, value
+              ));
+    env.apb(1, addr, 32'hffff_ffff, unused, err);
+    env.check(err, $sformatf("write to %03x without pslverr", addr));
+  end
+  env.apb(1, RegId, 32'h0, unused, err);
+  env.check(!err, "write to ID gave pslverr");
+  env.reg_read(RegId, value);
+  env.check(value == IdValue, "write to ID changed it");
+  env.apb(1, RegCounter, 32'h55, unused, err);
+  env.check(!err, "write to COUNTER[0] gave pslverr");
+  env.reg_write(RegIrqMask, 32'h0000_00a5);
+  env.reg_read(RegIrqMask, value);
+  env.check(value[7:0] == 8'ha5, $sformatf("IRQ_MASK reads %08x after writing a5", value));
+  env.reg_write(RegIrqMask, 32'h0);
+  env.reg_write(RegIdlePort, 32'h0000_beef);
+  env.reg_read(RegIdlePort, value);
+  env.check(value[15:0] == 16'hbeef, $sformatf("IDLE_PORT reads %08x after writing beef", value));
+  env.reg_write(RegIdlePort, 32'h0000_ffff);
+  env.reg_write(RegOnuSel, 32'h0000_0005);
+  env.reg_read(RegOnuSel, value);
+  env.check(value[9:0] == 10'd5, $sformatf("ONU_SEL reads %08x after writing 5", value));
+
+  // Traffic that sets several causes
+  for (int i = 0; i < 6; i++) begin
+    plan = env.builder.random_burst(i, 1, 120);
+    if (i == 1) env.builder.flip_fs_header(plan, 3);
+    void'(add(plan));
+    if (i == 2) plan.kind = EventLost;
+  end
+  void'(add(env.builder.undescribed(4), 0));
+  void'(add_random(1, 30));
+  run_and_check();
+
+  // Interrupt line against the mask
+  env.reg_read(RegIrqStatus, value);
+  env.check(!vif.irq, "irq high with every cause masked");
+  env.reg_write(RegIrqMask, 32'h0000_00ff);
+  env.wait_cycles(2);
+  env.check(vif.irq == (value[7:0] != 0), "irq does not follow IRQ_STATUS with the mask open");
+  env.reg_write(RegIrqStatus, value);
+  env.reg_read(RegIrqStatus, value);
+  env.check(value == 0, $sformatf("IRQ_STATUS after clearing reads %02x", value));
+  env.wait_cycles(2);
+  env.check(!vif.irq, "irq high after every cause was cleared");
+
+  // Counter clear, per-ONU clear on read, an ONU beyond num_onu
+  env.reg_write(RegCtrl, 32'h3);
+  env.reg_read(RegCtrl, value);
+  env.check(value == 32'h1, $sformatf("CTRL reads %08x after the clear", value));
+  env.check_registers();
+  foreach (env.onus_used[onu]) if (onu < TbConfig.num_onu) env.check_onu(onu, 1);
+  env.check_registers();
+  env.check_onu(TbConfig.num_onu + 3);
+
+  // Events ignored while disabled; the burst in progress is still received
+  plan = add(env.builder.random_burst(random_onu(), 1, 100));
+  plan = add(env.builder.random_burst(random_onu(), 0, 30));
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(50);
+  env.reg_write(RegCtrl, 32'h0);
+  env.wait_cycles(10);
+  for (int i = 0; i < 3; i++) begin
+    plan = add(env.builder.random_burst(random_onu(), 0, 30));
+    plan.push = 0;
+  end
+  plans[1].kind = EventLost;
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(10);
+  env.reg_write(RegCtrl, 32'h1);
+  env.wait_cycles(10);
+  void'(add_random(1, 40));
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// CTRL.enable, keys half a range apart, many allocations
+// ---------------------------------------------------------------------------
+
+// Events ignored while disabled: a start in mid-burst does not cut it, and its words count
+// toward the burst in progress
+task automatic test_disable();
+  usrx_plan long_plan, plan;
+  bit disabled = 0;
+  long_plan = add(env.builder.random_burst(random_onu(), 1, 600));
+  long_plan.send_words = 300;
+  plan = add(env.builder.random_burst(random_onu(), 0, 40));
+  plan.gap = 1;
+  plan = add(env.builder.undescribed(long_plan.line.size()), 0);
+  for (int i = 0; i < long_plan.line.size(); i++) plan.line[i] = long_plan.line[i];
+  plan.gap = 2;
+  plan = add(env.builder.undescribed(0), 0);
+  plan.kind = EventLost;
+  fork
+    env.run(plans);
+    begin
+      while (!long_plan.event_sent) @(posedge clk);
+      env.wait_cycles(100);
+      env.reg_write(RegCtrl, 32'h0);
+      disabled = 1;
+    end
+  join
+  plans.delete();
+  env.check(disabled, "CTRL.enable was not cleared in time");
+  env.wait_cycles(20);
+  env.reg_write(RegCtrl, 32'h1);
+  env.wait_cycles(10);
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntMissed] == 1 && env.model.counters[CntTruncated] == 0,
+            "disable: one missed burst and no cut");
+endtask
+
+function automatic void set_key(usrx_plan plan, int frame, int start_time);
+  plan.frame = FrameW'(frame);
+  plan.start_time = TimeW'(start_time);
+  foreach (plan.desc[i]) begin
+    plan.desc[i].frame = FrameW'(frame);
+    plan.desc[i].start_time = TimeW'(start_time);
+  end
+endfunction
+
+// Frames 32,767 apart compare as older, 32,768 apart as neither
+task automatic test_key_compare();
+  usrx_plan plan;
+  plan = add(env.builder.random_burst(random_onu(), 1, 30));
+  set_key(plan, 1000, 10);
+  plan.kind = EventNone;
+  plan = add(env.builder.undescribed(0), 0);
+  set_key(plan, 1000 + 32767, 0);
+  plan.kind = EventLost;
+
+  plan = add(env.builder.random_burst(random_onu(), 1, 30));
+  set_key(plan, 1000 + 32767, 5);
+  plan = add(env.builder.random_burst(random_onu(), 0, 30));
+  set_key(plan, 1000 + 32767, 6);
+  plan.kind = EventNone;
+  plan = add(env.builder.undescribed(10), 0);
+  set_key(plan, (1000 + 32767 + 32768) % 65536, 6);
+  plan = add(env.builder.undescribed(10), 0);
+  set_key(plan, 1000 + 32767, 6);
+
+  // Same frame, StartTime decides, then a key across the wrap
+  plan = add(env.builder.random_burst(random_onu(), 1, 30));
+  set_key(plan, 65535, 100);
+  plan.kind = EventNone;
+  plan = add(env.builder.random_burst(random_onu(), 0, 30));
+  set_key(plan, 65535, 101);
+  plan = add(env.builder.random_burst(random_onu(), 1, 30));
+  set_key(plan, 0, 0);
+  run_and_check();
+  env.check(env.model.counters[CntMissed] == 2 && env.model.counters[CntUndescribed] == 2,
+            $sformatf(
+            "key compare: %0d missed, %0d undescribed",
+            env.model.counters[CntMissed],
+            env.model.counters[CntUndescribed]
+            ));
+endtask
+
+task automatic test_many_allocs();
+  int grants[$];
+  bit dbru  [$];
+  int count;
+  for (int i = 0; i < 12; i++) begin
+    grants.delete();
+    dbru.delete();
+    count = $urandom_range(TbConfig.desc_depth < 20 ? TbConfig.desc_depth : 20, 8);
+    repeat (count) begin
+      grants.push_back($urandom_range(12, 0));
+      dbru.push_back($urandom_range(1, 0));
+    end
+    void'(add(env.builder.burst(random_onu(), i % 2, i % 3 == 0, grants, dbru)));
+  end
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Counters read while traffic runs
+// ---------------------------------------------------------------------------
+
+// Traffic without frames that overrun their allocation, on a few ONUs
+task automatic live_traffic(int bursts);
+  usrx_plan plan;
+  for (int i = 0; i < bursts; i++) begin
+    plan = env.builder.random_burst($urandom_range(3, 0), i % 3 != 0, $urandom_range(150, 3));
+    case (i % 7)
+      1: env.builder.flip_fs_header(plan, $urandom_range(3, 1));
+      2: foreach (plan.dbru_positions[j]) env.builder.bad_crc(plan, j);
+      3:
+      foreach (plan.header_positions[j])
+      if ($urandom_range(2, 0) == 0) env.builder.flip_xgem_header(plan, j, $urandom_range(3, 1));
+      default: ;
+    endcase
+    env.builder.seal(plan, i % 5 == 0 ? $urandom() : 0);
+    for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, $urandom_range(16, 0), 0, 0);
+    if (i % 11 == 5) plan.kind = EventLost;
+    if (i % 13 == 6) plan.kind = EventNone;
+    plan.gap = $urandom_range(20, MinStartGap);
+    plans.push_back(plan);
+  end
+  void'(add_random(1, 20));
+endtask
+
+task automatic test_counters_live();
+  bit done = 0;
+  int reads = 0;
+  env.log_counters = 1;
+  live_traffic(150);
+  fork
+    begin
+      env.run(plans);
+      done = 1;
+    end
+    while (!done) begin
+      env.live_counter_read($urandom_range(NumCounters - 1, 0));
+      reads++;
+      env.wait_cycles($urandom_range(5, 0));
+    end
+  join
+  plans.delete();
+  env.drain();
+  env.check_registers();
+  env.check_live_final();
+  figure("live_counter_reads", $sformatf("%0d", reads));
+endtask
+
+// ONU windows with clear on read while reports land: every update in exactly one window
+task automatic test_onu_live();
+  bit done = 0;
+  int reads = 0;
+  longint cleared[4][NumOnuCounters];
+  longint low, high;
+  logic [ApbDataW-1:0] value;
+  env.log_counters = 1;
+  foreach (cleared[i, j]) cleared[i][j] = 0;
+  live_traffic(150);
+  fork
+    begin
+      env.run(plans);
+      done = 1;
+    end
+    while (!done) begin
+      int onu = $urandom_range(3, 0);
+      bit clear = $urandom_range(1, 0);
+      longint select_cycle, window_cycle;
+      env.reg_write(RegOnuSel, (clear ? 32'h1_0000 : 32'h0) | 32'(onu));
+      @(negedge clk);
+      select_cycle = env.last_apb_cycle;
+      for (int i = 0; i < NumOnuCounters; i++) begin
+        env.reg_read(RegOnuSymbols + ApbAddrW'(4 * i), value);
+        @(negedge clk);
+        if (i == 0) window_cycle = env.last_apb_cycle;
+        low  = env.onu_logged(onu, i, select_cycle - 1) - cleared[onu][i];
+        high = env.onu_logged(onu, i, window_cycle) - cleared[onu][i];
+        env.check(value >= low && value <= high, $sformatf(
+                  "ONU %0d window %0d reads %0d, expected %0d to %0d", onu, i, value, low, high));
+        if (clear) cleared[onu][i] += value;
+      end
+      reads++;
+      env.wait_cycles($urandom_range(20, 0));
+    end
+  join
+  plans.delete();
+  env.drain();
+
+  // What is left plus what was cleared is every update
+  for (int onu = 0; onu < 4; onu++)
+    for (int i = 0; i < NumOnuCounters; i++) env.model.onu_counters[onu][i] -= cleared[onu][i];
+  env.check_registers();
+  figure("onu_window_reads", $sformatf("%0d", reads));
+endtask
+
+// ---------------------------------------------------------------------------
+// Latency of a full codeword
+// ---------------------------------------------------------------------------
+
+task automatic test_latency();
+  usrx_plan plan;
+  longint start, first_beat;
+  int from_start[$], from_cw_end[$];
+  for (int i = 0; i < 4; i++) begin
+    env.builder.fill_percent = 0;
+    plan = env.builder.burst(random_onu(), 1, 0, '{2 * DataPerCw - 2}, '{0});
+    env.builder.seal(plan);
+    if (i % 2) for (int c = 0; c < 2; c++) env.builder.symbol_errors(plan, c, 16, 0, 0);
+    plan.gap = 50;
+    plans.push_back(plan);
+    env.start_cycles.delete();
+    env.sof_cycles.delete();
+    env.run(plans);
+    plans.delete();
+    env.wait_cycles(1500);
+    if (env.start_cycles.size() == 1 && env.sof_cycles.size() > 0) begin
+      start = env.start_cycles[0];
+      first_beat = env.sof_cycles[0];
+      from_start.push_back(int'(first_beat - start));
+      from_cw_end.push_back(int'(first_beat - (start + LineWordsPerCw - 1)));
+    end
+  end
+  env.check(from_start.size() == 4, "latency: first beats not seen");
+  env.drain();
+  env.check_registers();
+  foreach (from_start[i]) begin
+    figure("latency_start_to_first_beat", $sformatf(
+           "%0d cycles%s", from_start[i], i % 2 ? " with 16 errors" : ""));
+    figure("latency_cw_end_to_first_beat", $sformatf(
+           "%0d cycles%s", from_cw_end[i], i % 2 ? " with 16 errors" : ""));
+    env.check(from_start[i] < TbConfig.buf_depth,
+              "latency from the start word beyond the delay buffer's depth in words");
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+
+task automatic run_test(string name);
+  case (name)
+    "clean_fec": test_clean(1);
+    "clean_nofec": test_clean(0);
+    "lost": test_lost();
+    "missed": test_missed();
+    "undescribed": test_undescribed();
+    "truncated": test_truncated();
+    "overlong": test_overlong();
+    "fs_hec": test_fs_hec();
+    "onu_mismatch": test_onu_mismatch();
+    "dbru_crc": test_dbru_crc();
+    "bip": test_bip();
+    "cw_failed": test_cw_failed();
+    "xgem_hec": test_xgem_hec();
+    "pli_overrun": test_pli_overrun();
+    "short_remainder": test_short_remainder();
+    "idle_frames": test_idle_frames();
+    "ploam_full": test_ploam_full();
+    "desc_full": test_desc_full();
+    "review_u1": test_review_u1();
+    "review_u2": test_review_u2();
+    "review_u3": test_review_u3();
+    "review_u4": test_review_u4();
+    "random": test_random(2000);
+    "random_short": test_random(300);
+    "reset_mid_burst": test_reset_mid_burst();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_first_cycle": test_reset_first_cycle();
+    "regs": test_regs();
+    "latency": test_latency();
+    "counters_live": test_counters_live();
+    "disable": test_disable();
+    "key_compare": test_key_compare();
+    "many_allocs": test_many_allocs();
+    "onu_live": test_onu_live();
+    "ploam_cut": test_ploam_cut();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
