@@ -422,6 +422,25 @@ module olv_rs_buf
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {data_valid, head_req, word_valid}
   ));
+  olv_rs_buf_ring_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(wr_ptr) == ((32'(rd_ptr) + 32'(occupancy) >= Depth) ?
+                   32'(rd_ptr) + 32'(occupancy) - Depth : 32'(rd_ptr) + 32'(occupancy)));
+
+  olv_rs_buf_read_stored_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_data |-> occupancy != '0);
+
+  olv_rs_buf_row_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(in_store && issue_data && (wr_ptr >> 1) == (rd_ptr >> 1)));
+
+  olv_rs_buf_wait_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_data && src_searched |-> head_in.done);
+
+  olv_rs_buf_correct_index_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_data && issue_pattern != '0 |->
+                   src_searched && head_in.top_valid && head_in.top_word == index);
 `endif
 
 endmodule
