@@ -160,8 +160,9 @@ x^8 + x^2 + x + 1, starts from zero, has no final inversion and runs over the th
 most significant bit first.
 
 The FS trailer is BIP-32: the XOR of every earlier data word of the burst (header, PLOAMu, DBRu
-and payload words). The receiver XORs every data word of the burst, the trailer included, and the
-number of ones in the result is the burst's BIP error count.
+and payload words). The receiver XORs every data word of the burst, the trailer included, as it
+leaves the RS decoder (before any HEC correction), and the number of ones in the result is the
+burst's BIP error count.
 
 XGEM frames
 ~~~~~~~~~~~
@@ -343,7 +344,7 @@ A PLOAMu message is 12 words. It is stored when a whole message slot of the PLOA
 (``ploam_depth`` messages) is free as its first word is parsed and all 12 words are received;
 otherwise it is dropped. Each message of a burst without a header error is counted exactly once,
 when it ends, as received (stored) or dropped. The message of a burst with a header error is not
-counted. A message is offered only once all its 12 words are stored, so the port never waits for
+counted, and neither is a message of which no word was received. A message is offered only once all its 12 words are stored, so the port never waits for
 the line. ``pl_err`` is set on every word of a message that has a word of a failed or
 undecoded codeword. ``pl_onu_id`` is the burst's ONU-ID.
 
@@ -444,7 +445,7 @@ i  Name                  Counts
 9  CW_FAILED             sum of br_cw_failed
 10 HEADER_ERRORS         reports with outcome header fail or ONU mismatch
 11 BIP_ERRORS            sum of br_bip_errors
-12 XGEM_FRAMES           frames passed on at the XGEM port
+12 XGEM_FRAMES           frames passed on at the XGEM port, counted at their first beat
 13 HEC_CORRECTED         XGEM headers (idle ones included) corrected in one or two bits
 14 HEC_FAILED            XGEM headers that failed their HEC
 15 DELINEATION_LOSSES    allocations whose delineation ended early
@@ -477,7 +478,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block, which has one clock domain. Its release is synchronized: the
-block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises. While in reset
+block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and the third
+rising edge is the first at which a port can take a transfer. While in reset
 ``desc_ready``, ``pready`` and every valid output are low, and events and words are ignored.
 
 A reset in mid-operation discards every held descriptor, every burst in flight, the PLOAMu FIFO,
