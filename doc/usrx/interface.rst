@@ -214,8 +214,10 @@ allocation with no words. Bursts are pushed in key order, ahead of their events.
 
 ``desc_ready`` is low during reset, while ``desc_depth`` descriptors are held and while
 ``burst_depth`` complete bursts wait for their events. A descriptor is held from its push until
-its status record is emitted, so the queue drains behind the decoder; a scheduler must not rely
-on ``desc_ready`` rising at a particular cycle.
+its allocation has been parsed, which is at most 8 cycles before its status record is emitted.
+So a descriptor taken in cycle c never finds more than ``desc_depth`` descriptors that were taken
+up to cycle c and whose records are not out by cycle c + 8. The queue drains behind the decoder,
+and a scheduler must not rely on ``desc_ready`` rising at a particular cycle.
 
 Events
 ~~~~~~
@@ -493,8 +495,8 @@ Throughput
 The receiver keeps up with any sequence of bursts at one word per cycle, with every codeword in
 error, as long as every start has at least six cycles without a valid word between it and the
 last word of the burst before, and every burst's descriptors were taken before its event. No
-queue overflows and no output is lost. Note that a descriptor is held until its status record
-is emitted, which is about one codeword's decoding time after the burst's end, so the
+queue overflows and no output is lost. Note that a descriptor is held until its allocation has
+been parsed, which is about one codeword's decoding time after the burst's end, so the
 descriptors of the bursts still in the decoder count against ``desc_depth``. A scheduler that
 keeps more than ``desc_depth`` descriptors in flight sees ``desc_ready`` low, and a burst whose
 descriptors could not be pushed in time is undescribed. ``pl_ready`` held low
