@@ -809,8 +809,19 @@ module olv_usrx_fs
       pl_out
   ));
 
+  // Waits for the first clock edge in reset, so a random start state does not trip it
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   olv_usrx_fs_ploam_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !pl_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pl_valid);
 
   // Words wait only behind a beat of their own, or for a token or a descriptor
   olv_usrx_fs_stall_a :
