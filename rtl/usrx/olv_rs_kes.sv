@@ -3,8 +3,9 @@
 // We run the reformulated inversionless Berlekamp-Massey array of 3t+1 processing elements and
 // unroll it to two iterations per cycle, so the 2t iterations of a codeword take 16 cycles. The
 // syndromes enter the array in the cycle that runs the first iteration pair, and the finished
-// registers move to the output register in the cycle that starts the next codeword. Undecoded
-// codewords skip the iterations and only keep their place in the order.
+// registers move to the output register in the cycle that starts the next codeword, together with
+// the register length taken from the final k. Undecoded codewords skip the iterations and only
+// keep their place in the order.
 
 module olv_rs_kes
   import olv_usrx_pkg::*;
@@ -162,6 +163,10 @@ module olv_rs_kes
     for (int i = 0; i < OmegaTerms; i++) begin
       result.omega[i] = array_q.delta[i];
     end
+
+    // We take L = (2t - k)/2 as t - k/2, since k is even after 2t iterations and 2t - k can reach
+    // 64, one past the signed range of k.
+    result.length    = CwLenW'(CorrT) - CwLenW'(array_q.step >>> 1);
     result.words     = words_q;
     result.undecoded = undecoded_q;
   end
@@ -231,6 +236,9 @@ module olv_rs_kes
   olv_kes_iterations_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     finish && !undecoded_q |-> iterations == IterationCountW'(NumSyn));
+
+  olv_kes_even_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) finish && !undecoded_q |-> !array_q.step[0]);
 
   olv_kes_no_loss_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,6 +13,7 @@ module tb;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned DrainCycles = 2_000;
   localparam int unsigned BackToBackCases = 200;
+  localparam int unsigned MaxSparseTerms = 4;
 
   typedef logic [SymW-1:0] sym_t;
 
@@ -28,6 +29,8 @@ module tb;
     int unsigned positions     [MaxErrors];
     sym_t        values        [MaxErrors];
     bit          pattern_known;
+    bit          sparse;
+    bit          only_s0;
   endclass
 
   int unsigned errors;
@@ -160,11 +163,30 @@ module tb;
     return item;
   endfunction
 
+  // Syndrome vectors with a few non-zero entries, most of which belong to no error pattern within
+  // reach. With only_s0 the vector is S0 = 1 and every other syndrome zero.
+  function automatic cw_case make_sparse(input int unsigned words, input bit only_s0);
+    cw_case item;
+    item = new();
+    item.syn = '0;
+    item.syn.words = CwLenW'(words);
+    item.sparse = 1'b1;
+    item.only_s0 = only_s0;
+    if (only_s0) begin
+      item.syn.syndrome[0] = 8'h01;
+    end else begin
+      for (int unsigned term = $urandom_range(MaxSparseTerms, 1); term > 0; term--) begin
+        item.syn.syndrome[$urandom_range(NumSyn-1)] = sym_t'($urandom_range(255, 1));
+      end
+    end
+    return item;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Reference riBM, one iteration at a time
 
   function automatic void ribm(input usrx_syn_t syn, output sym_t lambda[LambdaTerms],
-                               output sym_t omega[OmegaTerms]);
+                               output sym_t omega[OmegaTerms], output int unsigned length);
     sym_t delta      [NumPe+1];
     sym_t theta      [  NumPe];
     sym_t next_delta [  NumPe];
@@ -195,6 +217,7 @@ module tb;
 
     for (int i = 0; i < LambdaTerms; i++) lambda[i] = delta[CorrT+i];
     for (int i = 0; i < OmegaTerms; i++) omega[i] = delta[i];
+    length = (int'(NumSyn) - k) / 2;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -202,6 +225,16 @@ module tb;
 
   int unsigned keys_checked;
   int unsigned patterns_checked;
+  int unsigned sparse_checked;
+  int unsigned sparse_unreachable;
+  int unsigned sparse_long;
+  int unsigned only_s0_checked;
+
+  // Highest degree with a non-zero coefficient, -1 for the zero polynomial
+  function automatic int degree_of(input sym_t lambda[LambdaTerms]);
+    for (int i = LambdaTerms - 1; i >= 0; i--) if (lambda[i] != 0) return i;
+    return -1;
+  endfunction
 
   function automatic sym_t evaluate_lambda(input usrx_key_t key, input sym_t x, input bit odd_only);
     sym_t sum;
@@ -213,9 +246,14 @@ module tb;
   endfunction
 
   function automatic void check_key(input cw_case item, input usrx_key_t key);
-    sym_t        lambda      [LambdaTerms];
-    sym_t        omega       [ OmegaTerms];
+    sym_t        lambda           [LambdaTerms];
+    sym_t        omega            [ OmegaTerms];
+    sym_t        key_lambda       [LambdaTerms];
+    int unsigned length;
+    int          degree;
+    string       label;
     bit          exact;
+    bit          reference_degree;
     int unsigned roots;
     int unsigned root_hits;
     sym_t        x_inverse;
@@ -231,14 +269,49 @@ module tb;
     if (item.syn.undecoded) return;
 
     // Bit-exact against the reference recurrence
-    ribm(item.syn, lambda, omega);
+    ribm(item.syn, lambda, omega, length);
     exact = 1'b1;
     for (int i = 0; i < LambdaTerms; i++) exact &= key.lambda[i] == lambda[i];
     for (int i = 0; i < OmegaTerms; i++) exact &= key.omega[i] == omega[i];
     check(exact, $sformatf(
           "key %0d (%0d errors): lambda/omega differ from the reference", keys_checked, item.errors
           ));
+    label = item.sparse ? "sparse" : $sformatf("%0d errors", item.errors);
+    check(int'(key.length) == length, $sformatf(
+          "key %0d (%s): length %0d, reference %0d", keys_checked, label, key.length, length));
+
+    foreach (key_lambda[i]) key_lambda[i] = key.lambda[i];
+    degree = degree_of(key_lambda);
+
+    // S0 = 1 alone leaves lambda = 1 with a register of length 1
+    if (item.only_s0) begin
+      only_s0_checked++;
+      check(degree == 0 && key.lambda[0] == 8'h01 && key.length == 1, $sformatf(
+            "key %0d (S0 only): lambda degree %0d, lambda0 %02h, length %0d",
+            keys_checked,
+            degree,
+            key.lambda[0],
+            key.length
+            ));
+    end
+    if (item.sparse) begin
+      sparse_checked++;
+      if (degree != int'(length)) sparse_unreachable++;
+      if (length > CorrT) sparse_long++;
+    end
     if (!item.pattern_known) return;
+
+    // With up to t errors the register length is the degree of lambda
+    reference_degree = degree_of(lambda) == int'(length);
+    check(reference_degree && degree == int'(key.length) && int'(key.length) == int'(item.errors),
+          $sformatf(
+          "key %0d (%s): length %0d, lambda degree %0d, reference length %0d",
+          keys_checked,
+          label,
+          key.length,
+          degree,
+          length
+          ));
 
     // Roots of lambda are exactly alpha^-p for the error positions p
     patterns_checked++;
@@ -393,11 +466,21 @@ module tb;
     if (!undecoded) seen_errors[error_count]++;
   endfunction
 
+  function automatic void queue_sparse(input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      to_send.push_back(make_sparse($urandom_range(CwWords, MinWords), 1'b0));
+    end
+  endfunction
+
   function automatic void queue_random(input int unsigned count,
                                        input int unsigned undecoded_percent);
     int unsigned error_count;
     bit          undecoded;
     for (int unsigned index = 0; index < count; index++) begin
+      if ($urandom_range(99) < 10) begin
+        queue_sparse(1);
+        continue;
+      end
       undecoded = $urandom_range(99) < undecoded_percent;
       error_count = $urandom_range(99) < 75 ? $urandom_range(CorrT) :
           $urandom_range(MaxErrors, CorrT + 1);
@@ -424,7 +507,11 @@ module tb;
     for (int unsigned error_count = 0; error_count <= MaxErrors; error_count++) begin
       queue_case($urandom_range(CwWords, MinWords), error_count, error_count % 2 == 0, 1'b0);
     end
+    to_send.push_back(make_sparse(CwWords, 1'b1));
+    queue_sparse(40);
+    to_send.push_back(make_sparse(MinWords, 1'b1));
     run_all();
+    check(only_s0_checked == 2, $sformatf("%0d keys checked for S0 alone", only_s0_checked));
   endtask
 
   task automatic test_random();
@@ -438,6 +525,7 @@ module tb;
     for (int unsigned error_count = 0; error_count <= MaxErrors; error_count++) begin
       check(seen_errors[error_count] > 0, $sformatf("no codeword with %0d errors", error_count));
     end
+    check(sparse_checked >= 50, $sformatf("only %0d sparse syndrome vectors", sparse_checked));
   endtask
 
   task automatic test_throughput();
@@ -495,6 +583,10 @@ module tb;
     real_codewords = 0;
     keys_checked = 0;
     patterns_checked = 0;
+    sparse_checked = 0;
+    sparse_unreachable = 0;
+    sparse_long = 0;
+    only_s0_checked = 0;
     foreach (seen_errors[i]) seen_errors[i] = 0;
     build_field();
 
@@ -517,10 +609,17 @@ module tb;
           "syn_ready low for %0d cycles with the output register free", blocked_max));
     check(keys_checked > 0, "no key checked");
     check(real_codewords > 0, "no encoded codeword");
+    check(sparse_unreachable > 0 && sparse_long > 0, $sformatf(
+          "sparse vectors: %0d with length apart from the degree, %0d longer than t",
+          sparse_unreachable,
+          sparse_long
+          ));
 
     if (errors == 0) begin
       $display("kes %s: %0d checks passed; %0d keys, %0d against the error pattern, %0d encoded",
                test, checks, keys_checked, patterns_checked, real_codewords);
+      $display("kes %s: %0d sparse, %0d with length apart from the degree, %0d longer than t",
+               test, sparse_checked, sparse_unreachable, sparse_long);
       $display("PASS");
     end else begin
       $error("kes %s: %0d of %0d checks failed", test, errors, checks);
