@@ -3,9 +3,10 @@
 // Every pushed descriptor waits in a FIFO for the parser, and each complete burst also leaves a
 // summary (key, FEC flag, data words, running descriptor index) in a short queue. A registered PHY
 // event is compared with all waiting summaries at once, pops the missed ones and its match, and
-// becomes a token for the parser. The words of a matched start are then counted down into
-// codewords or FEC-off segments, one stage behind the match so that the cut marker of a truncated
-// burst can take the idle cycle that always precedes a start.
+// becomes a token for the parser unless it matched nothing and missed nothing. The words of a
+// matched start are then counted down into codewords or FEC-off segments, one stage behind the
+// match so that the cut marker of a truncated burst can take the idle cycle that always precedes a
+// start.
 
 module olv_usrx_burst
   import olv_usrx_pkg::*;
@@ -308,6 +309,10 @@ module olv_usrx_burst
   end
 
   // Token FIFO
+  //
+  // An undescribed event that retires nothing leaves no token, so every token owns at least one
+  // descriptor still held. A token FIFO as deep as the descriptor FIFO then never overflows, however
+  // often the PHY reports bursts we have no descriptors for.
   token_t                   token_store [TokenDepth];
   token_t                   token_new;
   logic   [  TokenPtrW-1:0] token_read;
@@ -330,7 +335,7 @@ module olv_usrx_burst
     token_new.start_time = match_time;
   end
 
-  assign token_push  = match_event;
+  assign token_push  = match_event && (matched || (missed != '0));
   assign token_valid = (token_count != '0);
   assign token_out   = token_store[token_read];
   assign token_pop   = token_valid && token_ready;
@@ -540,6 +545,10 @@ module olv_usrx_burst
   olv_usrx_burst_token_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(token_push && token_count == TokenCountW'(TokenDepth)));
+
+  // Holds while the parser pops descriptors only for tokens it has taken
+  olv_usrx_burst_token_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(token_count) <= 32'(desc_count));
 
   olv_usrx_burst_token_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(token_pop && token_count == '0));

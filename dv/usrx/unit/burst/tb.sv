@@ -7,7 +7,7 @@ module tb;
       num_onu: 16,
       desc_depth: 10,
       burst_depth: 5,
-      token_depth: 6,
+      token_depth: 10,
       ploam_depth: 2,
       buf_depth: 128,
       ring_depth: 2,
@@ -20,6 +20,8 @@ module tb;
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned DescribeWait = 300;
   localparam int unsigned DrainWait = 20000;
+  localparam int unsigned StormStarts = 30;
+  localparam int unsigned StormPeriod = 7;
 
   logic               clk;
   logic               rst_n;
@@ -132,6 +134,8 @@ module tb;
     CovEventAfterReset,
     CovExcessAfterReset,
     CovBackToBack,
+    CovUndescribedSilent,
+    CovUndescribedRetire,
     CovCount
   } cov_e;
 
@@ -274,7 +278,13 @@ module tb;
     token.retire     = RetireW'(retire);
     token.frame      = frame;
     token.start_time = start_time;
-    expected_tokens.push_back(token);
+    // An undescribed event that retires nothing has no token
+    if (matched || retire != 0) begin
+      expected_tokens.push_back(token);
+      if (!matched) cov[CovUndescribedRetire]++;
+    end else begin
+      cov[CovUndescribedSilent]++;
+    end
     if (expected_tokens.size() >= TokenDepth) cov[CovTokenFull]++;
 
     burst = '{default: 0};
@@ -421,6 +431,8 @@ module tb;
         if (cycles_since_reset == 1) cov[CovEventAfterReset]++;
         if (event_last_cycle) cov[CovBackToBack]++;
         model_event(phy_in.start, phy_in.frame, phy_in.start_time);
+        check(expected_tokens.size() <= TokenDepth, $sformatf(
+              "model holds %0d tokens for a FIFO of %0d", expected_tokens.size(), TokenDepth));
       end
       if (phy_in.valid) model_word(phy_in.data);
       if (event_now && phy_in.start) since_reset = 1'b1;
@@ -671,11 +683,6 @@ module tb;
     repeat (cycles) if (!phy_abort) phy_step(1'b0, 1'b0, 1'b0, '0, '0);
   endtask
 
-  // Events wait for room in the token FIFO, counting those still in the pipeline
-  task automatic wait_token_room();
-    while (expected_tokens.size() >= TokenDepth && !phy_abort) phy_idle(1);
-  endtask
-
   task automatic send_words(input int unsigned count);
     phy_in_words = 1'b1;
     for (int unsigned index = 0; index < count && !phy_abort; index++) begin
@@ -688,7 +695,6 @@ module tb;
   // An event with its gap; a start needs an idle cycle ahead of it
   task automatic send_event(input bit start, input logic [FrameW-1:0] frame,
                             input logic [TimeW-1:0] start_time, input int unsigned words);
-    wait_token_room();
     if (phy_abort) return;
     if (start && phy_word_before) phy_idle(1);
     phy_step(start, start, !start, frame, start_time);
@@ -900,6 +906,8 @@ module tb;
     add_burst(FateMissed, 2, 0, 30, 1'b1);
     run_plan(first, 0);
     drain("basic");
+    undescribed_storm();
+    drain("basic, undescribed storm");
     foreach (cov[bin]) begin
       if (!(bin inside {CovIgnored, CovIgnoredInBurst, CovDescFull, CovSummaryFull, CovTokenFull,
                         CovWrapHigh, CovWrapLow, CovResetMidBurst, CovHalfRange, CovBackToBack,
@@ -916,17 +924,105 @@ module tb;
     run_plan(first, undescribed_rate);
   endtask
 
-  // Events pile up behind a stalled parser until the token FIFO is full
+  // A stalled parser with one token for every held descriptor, then events that retire nothing.
+  // Starts from drained queues, so that no descriptor is held without a token.
   task automatic token_storm();
+    int unsigned first;
     int unsigned rate;
+    int unsigned sent;
+    int unsigned seen_before;
+    logic [FrameW-1:0] frame;
+
+    check(held.size() == 0 && waiting.size() == 0, "token storm starts from empty queues");
     rate       = token_rate;
     token_rate = 0;
-    phy_idle(2);
-    while (expected_tokens.size() < TokenDepth) begin
-      send_event(1'b0, next_frame - FrameW'($urandom_range(1, 40)), '0, 0);
+    first      = plan_base + plan.size();
+    for (int unsigned index = 0; index < TokenDepth; index++) begin
+      add_burst($urandom_range(1) ? FateFull : FateLost, 1, 0, 20, 1'($urandom));
+    end
+    run_plan(first, 0);
+    check(expected_tokens.size() == TokenDepth && held.size() == DescDepth, $sformatf(
+          "token storm: %0d tokens and %0d descriptors held", expected_tokens.size(), held.size()));
+
+    seen_before = seen_undescribed;
+    sent = $urandom_range(3, 12);
+    for (int unsigned index = 0; index < sent; index++) begin
+      send_gap();
+      frame = next_frame - FrameW'($urandom_range(1, 40));
+      send_event(1'($urandom), frame, '0, $urandom_range(1, 6));
     end
     phy_idle($urandom_range(5, 50));
+    check(seen_undescribed - seen_before == sent && expected_tokens.size() == TokenDepth, $sformatf(
+          "token storm: %0d of %0d undescribed events counted, %0d tokens",
+          seen_undescribed - seen_before,
+          sent,
+          expected_tokens.size()
+          ));
     token_rate = rate;
+  endtask
+
+  // One start every StormPeriod cycles, a single word and then idle
+  task automatic storm_start(input logic [FrameW-1:0] frame);
+    phy_idle(StormPeriod - 1);
+    phy_step(1'b1, 1'b1, 1'b0, frame, TimeW'($urandom));
+  endtask
+
+  // The descriptor FIFO full with one burst, a long allocation and the rest zero-grant, while the
+  // parser is stalled and undescribed starts come every StormPeriod cycles, first with keys older
+  // than the burst and then, after its own start, with newer ones. Only the burst has a token.
+  task automatic undescribed_storm();
+    int unsigned first;
+    int unsigned token_saved;
+    int unsigned alloc_saved;
+    int unsigned long_grant;
+    int unsigned seen_before;
+    int unsigned model_before;
+    int unsigned counted;
+    int unsigned modelled;
+    plan_t       burst;
+
+    check(held.size() == 0 && waiting.size() == 0 && seen_undescribed == model_undescribed,
+          "undescribed storm starts from drained queues");
+    token_saved = token_rate;
+    alloc_saved = alloc_rate;
+    token_rate = 0;
+    alloc_rate = 0;
+
+    first = plan_base + plan.size();
+    add_burst(FateFull, DescDepth, 0, 0, 1'($urandom));
+    long_grant = $urandom_range(120, 240);
+    desc_plan[desc_plan.size()-DescDepth].grant = GrantW'(long_grant);
+    plan[first-plan_base].data_words += long_grant;
+    burst = plan[first-plan_base];
+    wait_described(first);
+    check(held.size() == DescDepth && waiting.size() == 1, $sformatf(
+          "undescribed storm: %0d descriptors held in %0d bursts", held.size(), waiting.size()));
+
+    seen_before  = seen_undescribed;
+    model_before = model_undescribed;
+    for (int unsigned index = 0; index < StormStarts / 2; index++) begin
+      storm_start(burst.frame - FrameW'(1 + index));
+    end
+    phy_idle(StormPeriod - 1);
+    run_plan(first, 0);
+    for (int unsigned index = StormStarts / 2; index < StormStarts; index++) begin
+      storm_start(burst.frame + FrameW'(1 + index));
+    end
+    phy_idle(4);
+
+    counted  = seen_undescribed - seen_before;
+    modelled = model_undescribed - model_before;
+    check(counted == StormStarts && modelled == StormStarts, $sformatf(
+          "undescribed storm: %0d counted and %0d modelled of %0d starts",
+          counted,
+          modelled,
+          StormStarts
+          ));
+    check(expected_tokens.size() == 1 && held.size() == DescDepth && !desc_ready, $sformatf(
+          "undescribed storm: %0d tokens, %0d descriptors", expected_tokens.size(), held.size()));
+
+    token_rate = token_saved;
+    alloc_rate = alloc_saved;
   endtask
 
   // A start while enable is low belongs to the burst in progress
@@ -974,9 +1070,12 @@ module tb;
     drain("random, phase 3");
     for (int unsigned round = 0; round < 3; round++) begin
       ignored_in_burst();
+      drain($sformatf("random, phase 4, round %0d, ignored start", round));
       token_storm();
       random_phase(10, 10);
       drain($sformatf("random, phase 4, round %0d", round));
+      undescribed_storm();
+      drain($sformatf("random, phase 4, round %0d, undescribed storm", round));
     end
     foreach (cov[bin]) begin
       if (!(bin inside {CovWrapHigh, CovWrapLow, CovResetMidBurst, CovEventAfterReset,
