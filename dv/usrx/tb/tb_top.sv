@@ -12,7 +12,7 @@ module tb;
       num_onu: 16,
       desc_depth: 8,
       burst_depth: 2,
-      token_depth: 4,
+      token_depth: 8,
       ploam_depth: 2,
       buf_depth: 512,
       ring_depth: 4,
