@@ -81,16 +81,6 @@ module olv_usrx_burst
     return sum[BurstPtrW-1:0];
   endfunction
 
-  logic running;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
-
   // Descriptor FIFO
   desc_t                   desc_store  [DescDepth];
   logic  [   DescPtrW-1:0] desc_read;
@@ -100,7 +90,8 @@ module olv_usrx_burst
   logic                    desc_pop;
   logic  [BurstCountW-1:0] burst_count;
 
-  assign desc_ready  = running && (desc_count != DescCountW'(DescDepth))
+  // The reset here is the synchronized one, so it gates the ready like any other signal
+  assign desc_ready  = rst_n && (desc_count != DescCountW'(DescDepth))
                        && (burst_count != BurstCountW'(BurstDepth));
   assign desc_push = desc_valid && desc_ready;
   assign alloc_valid = (desc_count != '0);
