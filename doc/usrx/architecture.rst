@@ -79,15 +79,20 @@ which the search needs anyway for the derivative.
 
 The search walks the positions from degree 0 upward, eight a cycle, so a full codeword takes 31
 cycles, half its arrival time. Evaluation registers step by a constant power of alpha per cycle.
-At a root the Forney value takes one table inverse and two general multiplies, and the bytes of
-one word are merged into one 32-bit pattern. Because the walk starts at the end of the codeword,
+The ``X^-32`` factor is folded into the evaluator's registers, which step by alpha to the
+``-8(32+i)``, so at a root the Forney value takes one table inverse and one general multiply. The
+bytes of one word are merged into one 32-bit pattern. Because the walk starts at the end of the codeword,
 patterns come out in descending word order and go on a stack, whose top is then the next word to
 correct at readout. Each codeword between search and readout owns one stack from a ring of
 ``ring_depth``. Sharing one stack between the codeword being read and the one being searched
 would let the second one's entries land on top of the first one's, which is the fault the design
-review found. A codeword fails when its root count differs from the locator's degree, or the odd
-part vanishes at a root. Roots in the zero padding of a shortened codeword are never searched, so
-they show up as a count mismatch.
+review found. A codeword fails when its root count differs from the locator's degree, when that degree
+differs from the length of the solver's register, or when the odd part vanishes at a root. The
+length check matters for received words far from any codeword: syndromes S0 = 1 and S1 to S31 = 0,
+for example, leave the locator at 1, which has no roots and degree 0 but a register length of 1.
+Roots in the zero padding of a shortened codeword are never searched, so they show up as a count
+mismatch. A codeword closed by a cut never reaches the solver. The buffer passes it on as it was
+received, flagged as damaged.
 
 The delay buffer writes every data word as it arrives into a 1R1W RAM (two fakeregfile macros of
 128 rows by 64 bits, two words a row) and keeps a FIFO of codeword records. It releases the
@@ -129,16 +134,22 @@ Rates and queue sizes
 ---------------------
 
 The worst input for the decoder is a full codeword followed 9 cycles later by a 9-word last
-codeword and then by minimum bursts (11 words with FEC) every 17 cycles, with every codeword in
-error. The solver needs 16 cycles per codeword, so behind the two close codewords it runs at most
-two codewords late and catches up by one cycle with each minimum burst. The syndrome unit's
-single output register is then enough. The search needs at most ``ceil(L/2)`` cycles plus a few
+codeword and then by minimum bursts every 16 cycles, with every codeword in error. A minimum FEC
+burst has two data words (header and trailer of a burst whose one allocation has no words), so it
+is 10 words on the line plus the 6-cycle gap. The solver takes a codeword every 16 cycles, so
+behind the two close codewords it stays a fixed few cycles late without falling further behind,
+and the syndrome unit's single output register is enough. The solver's own output register lets
+the array start the next codeword while the search is still busy with a full one. The search needs at most ``ceil(L/2)`` cycles plus a few
 of pipeline, which is less than the arrival time of every codeword of 9 words or more.
 
 A full codeword stays in the buffer for its 62 arrival cycles, 16 to 18 cycles of solving, 31 of
 searching and 54 of readout, so the buffer's steady occupancy within a long burst is well below
 its 512 words. A parser stall lasts one cycle per beat without a word, and those are bounded by
-the descriptors of one event (``desc_depth``).
+the descriptors of one event (``desc_depth``). Such stalls hold stacks longer: a burst of one
+codeword with 19 zero-grant allocations, followed by minimum bursts, keeps five to six stacks busy,
+so the ring has eight. An undescribed event that retires nothing makes no token, so every token
+owns at least one held descriptor and the token queue needs no more entries than the descriptor
+queue.
 
 Every queue carries an assertion that it never overflows, and the top-level tests run the review
 cases (a burst of 3,500 words of full codewords in error, and the full, short, minimum sequence
