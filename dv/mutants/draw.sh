@@ -18,7 +18,7 @@ else
   printf '# id\tfile\tline\tkind\told\tnew\ttest\n' >> "$table"
   : > build/mutants/taken.tsv
 fi
-last_id() { grep -v '^#' "$table" | cut -f1 | sed 's/^M//' | sort -n | tail -1; }
+last_id() { { grep -v '^#' "$table" || true; } | cut -f1 | sed 's/^M//' | sort -n | tail -1; }
 top_id=$(last_id)
 next=$(( 10#${top_id:-0} + 1 ))
 for kind in control data; do
