@@ -47,7 +47,9 @@ prove_row() {
     echo "GONE" > "$work/$id.result"
     return
   fi
-  cp "$proofs"/*.v "$proofs"/*.sv "$job" "$copy/"
+  # The shared miter top serves every block; a block's own harnesses sit beside its table
+  cp dv/mutants/equivalent/miter_top.v "$job" "$copy/"
+  cp "$proofs"/*.v "$proofs"/*.sv "$copy/" 2> /dev/null
   local passed=0
   case $job in
     *.eqy)
