@@ -220,6 +220,41 @@ package olv_usrx_codec_pkg;
     return 1;
   endfunction
 
+  // e(x) = c * prod_{j=1..31} (x + alpha^j) with e(1) = 1, whose only non-zero syndrome is S0 = 1
+  function automatic sym_q_t lone_syndrome_error();
+    sym_t poly  [$] = '{8'd1};
+    sym_t scale;
+    gf_init();
+    for (int j = 1; j < ParitySymbols; j++) poly = poly_mul(poly, '{gf_pow(j), 8'd1});
+    scale = gf_inv(poly_eval(poly, 8'd1));
+    foreach (poly[i]) poly[i] = gf_mul(poly[i], scale);
+    return poly;
+  endfunction
+
+  // Error of 32 symbols from the lowest degree given, with the syndromes asked for. Each non-zero
+  // S_i is reached through the Lagrange basis polynomial that is 1 at alpha^i and 0 at the others.
+  function automatic sym_q_t error_for_syndromes(sym_t syndromes[$], int lowest_degree);
+    sym_t error[$];
+    sym_t basis[$];
+    sym_t target, norm;
+    gf_init();
+    repeat (ParitySymbols) error.push_back(0);
+    foreach (syndromes[i]) begin
+      if (syndromes[i] == 0) continue;
+      basis = '{8'd1};
+      norm  = 1;
+      for (int j = 0; j < ParitySymbols; j++) begin
+        if (j == i) continue;
+        basis = poly_mul(basis, '{gf_pow(j), 8'd1});
+        norm  = gf_mul(norm, gf_pow(i) ^ gf_pow(j));
+      end
+      // x^p moves every evaluation by alpha^(i p), so undo it here
+      target = gf_div(gf_mul(syndromes[i], gf_pow(-i * lowest_degree)), norm);
+      foreach (basis[k]) error[k] ^= gf_mul(basis[k], target);
+    end
+    return error;
+  endfunction
+
   // HEC: BCH remainder of the upper bits times x^12 in bits 12:1, even parity in bit 0
   function automatic logic [11:0] bch_remainder(logic [63:0] bits, int width);
     logic [12:0] remainder = 0;

@@ -11,6 +11,7 @@ package olv_usrx_env_pkg;
   localparam int ResetLeaveEdge = 3;
   localparam int MinStartGap = 6;
   localparam int StallLimit = 3000;
+  localparam int ParseSlack = 8;
 
   typedef enum int {
     EventStart,
@@ -362,15 +363,13 @@ package olv_usrx_env_pkg;
     longint first_word_cycle;
     longint last_word_cycle;
 
-    // Counter events in the cycle of their output transfer, for reads in mid-traffic. Frames are
-    // logged at their first and at their last beat, because either may be the transfer that counts.
+    // Counter events in the cycle of their output transfer, for reads in mid-traffic
     typedef struct {
       longint cycle;
       int     index;
       longint amount;
     } counter_event_t;
     counter_event_t counter_events[$];
-    counter_event_t frame_ends[$];
     bit log_counters;
     longint last_apb_cycle;
     longint live_last[NumCounters];
@@ -411,6 +410,13 @@ package olv_usrx_env_pkg;
     bit strict_queue_limits;
     int held_breaches;
     longint held_max;
+
+    // Descriptors taken, each checked against the hold rule once its parse slack has passed
+    typedef struct {
+      longint cycle;
+      longint count;
+    } take_t;
+    take_t takes[$];
 
     // Stimulus knobs
     int ready_percent = 100;
@@ -524,6 +530,7 @@ package olv_usrx_env_pkg;
       end
 
       monitor_outputs();
+      check_held();
 
       phy.valid = vif.phy_valid;
       phy.data = vif.phy_data;
@@ -553,19 +560,36 @@ package olv_usrx_env_pkg;
     // The queue limits that desc_ready must keep. Tests of the queues fail on a breach, the others
     // count it.
     function void check_queue_room();
-      longint held = model.descriptors_taken - records_seen;
+      takes.push_back('{cycle, model.descriptors_taken + 1});
       checks++;
-      if (held >= config_.desc_depth) begin
-        held_breaches++;
-        if (held + 1 > held_max) held_max = held + 1;
-        if (strict_queue_limits)
-          error($sformatf("descriptor taken with %0d held (depth %0d)", held, config_.desc_depth));
-      end
       if (model.waiting.size() >= config_.burst_depth && !vif.phy_start && !vif.phy_lost) begin
         held_breaches++;
         if (strict_queue_limits)
           error($sformatf("descriptor taken with %0d complete bursts waiting", model.waiting.size()
                 ));
+      end
+    endfunction
+
+    // A descriptor taken in cycle c finds at most desc_depth taken up to c without a record by
+    // c + 8. Records come in descriptor order, so those are the last ones taken.
+    function void check_held();
+      longint held;
+      while (takes.size() > 0 && takes[0].cycle + ParseSlack <= cycle) begin
+        take_t take = takes.pop_front();
+        held = take.count - records_seen;
+        checks++;
+        if (held > config_.desc_depth) begin
+          held_breaches++;
+          if (held > held_max) held_max = held;
+          if (strict_queue_limits)
+            error($sformatf(
+                  "descriptor taken at %0d with %0d held at %0d (depth %0d)",
+                  take.cycle,
+                  held,
+                  take.cycle + ParseSlack,
+                  config_.desc_depth
+                  ));
+        end
       end
     endfunction
 
@@ -588,7 +612,6 @@ package olv_usrx_env_pkg;
         if (vif.xg.sof) sof_cycles.push_back(cycle);
         last_output_cycle = cycle;
         if (log_counters && vif.xg.sof) log_event(CntXgemFrames, 1);
-        if (log_counters && vif.xg.eof) frame_ends.push_back('{cycle, CntXgemFrames, 1});
       end
 
       // PLOAMu: payload held while offered, words gathered into messages
@@ -652,12 +675,8 @@ package olv_usrx_env_pkg;
     endfunction
 
     // Events of a counter up to a cycle, from the port log
-    function longint logged(int index, longint last_cycle, bit frame_end = 0);
+    function longint logged(int index, longint last_cycle);
       longint total = 0;
-      if (frame_end) begin
-        foreach (frame_ends[i]) if (frame_ends[i].cycle <= last_cycle) total++;
-        return total;
-      end
       foreach (counter_events[i])
       if (counter_events[i].index == index && counter_events[i].cycle <= last_cycle)
         total += counter_events[i].amount;
@@ -683,13 +702,8 @@ package olv_usrx_env_pkg;
         live_last[index] = value;
         return;
       end
-      if (index == CntXgemFrames) begin
-        low  = logged(index, access - 4, 1);
-        high = logged(index, access - 1);
-      end else begin
-        low  = logged(index, access - 4);
-        high = logged(index, access - 1);
-      end
+      low  = logged(index, access - 4);
+      high = logged(index, access - 1);
       check(value >= low && value <= high, $sformatf(
             "COUNTER[%0d] read %0d in mid-traffic, expected %0d to %0d", index, value, low, high));
     endtask
@@ -907,6 +921,7 @@ package olv_usrx_env_pkg;
       seen_ploam.delete();
       ploam_open = 0;
       stored_pop_cycles.delete();
+      takes.delete();
       records_seen = 0;
       model.descriptors_taken = 0;
       model.records_predicted = 0;

@@ -369,8 +369,8 @@ package olv_usrx_model_pkg;
           message.onu_id = current.desc[0].onu_id;
           message.first_cycle = data_cycles[position];
           exp_ploam.push_back(message);
-        end else begin
-          // Cut short, even before its first word: dropped and counted once
+        end else if (received > position) begin
+          // Cut short: dropped and counted once, but only if at least one word came
           bump(CntPloamDropped);
           irq_causes[IrqPloamDropped] = 1;
         end

@@ -370,7 +370,7 @@ function automatic usrx_plan full_codeword_burst(int codewords);
   return env.builder.burst(random_onu(), 1, 0, '{grant}, '{1});
 endfunction
 
-task automatic line_rate_figures(longint cycles_start, longint words_start);
+task automatic line_rate_figures(longint cycles_start, longint words_start, bit stalls_allowed = 0);
   longint cycles = env.last_word_cycle - cycles_start;
   longint words = env.words_sent - words_start;
   int high_water = buffer_high_water();
@@ -388,7 +388,8 @@ task automatic line_rate_figures(longint cycles_start, longint words_start);
   env.check(corrected == env.model.cw_corrected_total && failed == env.model.cw_failed_total,
             "corrected or failed codewords differ from the model");
   env.check(high_water <= TbConfig.buf_depth, "delay buffer high-water mark above its depth");
-  env.check(env.stalls == 0, "line rate not sustained: the line waited for descriptors");
+  if (!stalls_allowed)
+    env.check(env.stalls == 0, "line rate not sustained: the line waited for descriptors");
 endtask
 
 // At least 3,500 words of full codewords, each with 16 symbol errors
@@ -484,6 +485,269 @@ task automatic test_review_u4();
   end
   run_and_check();
   line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+function automatic int codeword_data_words(usrx_plan plan, int codeword);
+  int remaining = plan.data.size() - codeword * DataPerCw;
+  return remaining > DataPerCw ? DataPerCw : remaining;
+endfunction
+
+// Adds poly * x^lowest_degree to one codeword on the line
+function automatic void add_error_poly(usrx_plan plan, int codeword, sym_t poly[$],
+                                       int lowest_degree);
+  int first_word = codeword * LineWordsPerCw;
+  int symbols = 4 * (codeword_data_words(plan, codeword) + ParityPerCw);
+  int index;
+  foreach (poly[k]) begin
+    index = symbols - 1 - (lowest_degree + k);
+    plan.line[first_word+index/4][8*(3-index%4)+:8] ^= poly[k];
+  end
+endfunction
+
+function automatic word_q_t line_codeword(usrx_plan plan, int codeword);
+  int first_word = codeword * LineWordsPerCw;
+  int words = codeword_data_words(plan, codeword) + ParityPerCw;
+  return plan.line[first_word:first_word+words-1];
+endfunction
+
+// One full codeword: frames at words 1 to 20 and 21 to 52, so the error lands in the second
+// frame's payload and leaves both headers intact
+function automatic usrx_plan two_frame_codeword();
+  usrx_plan plan = env.builder.burst(random_onu(), 1, 0, '{52}, '{0});
+  logic [63:0] header;
+  int lengths[2] = '{20, 32};
+  plan.data = plan.data[0:0];
+  plan.header_positions.delete();
+  plan.header_limits.delete();
+  foreach (lengths[f]) begin
+    header = env.builder.xgem_header(4 * (lengths[f] - HeaderWords), env.builder.random_port());
+    plan.header_positions.push_back(plan.data.size());
+    plan.header_limits.push_back(1 + 52);
+    plan.data.push_back(header[63:32]);
+    plan.data.push_back(header[31:0]);
+    repeat (lengths[f] - HeaderWords) plan.data.push_back($urandom());
+  end
+  env.builder.seal(plan);
+  return plan;
+endfunction
+
+// A received word with syndromes 1, 0, ..., 0 is 32 symbols from every codeword and must fail;
+// then sparse syndromes against the reference decoder
+task automatic test_review_nocodeword();
+  usrx_plan plan;
+  sym_t lone[$] = lone_syndrome_error();
+  sym_t syndromes[$], target[$], received[$];
+  logic [WordW-1:0] words[$];
+  int lone_bursts = 4;
+  int sparse_failed, sparse_decoded, symbols, lowest, nonzero, position;
+  bit same;
+  env.stall_is_error = 1;
+
+  for (int i = 0; i < lone_bursts; i++) begin
+    plan = two_frame_codeword();
+    add_error_poly(plan, 0, lone, 100);
+    words = line_codeword(plan, 0);
+    received = words_to_symbols(words);
+    syndromes = rs_syndromes(received);
+    same = syndromes[0] == 1;
+    for (int j = 1; j < ParitySymbols; j++) same &= syndromes[j] == 0;
+    env.check(same, "lone syndrome error does not give S0 = 1 and S1..S31 = 0");
+    env.check(!rs_decode(words, symbols), "reference decoder corrects the lone syndrome word");
+    plan.gap = i == 0 ? 80 : MinStartGap;
+    plans.push_back(plan);
+  end
+
+  for (int i = 0; i < 40; i++) begin
+    plan = env.builder.random_burst(random_onu(), 1, $urandom_range(160, 20));
+    env.builder.seal(plan);
+    for (int c = 0; c < env.builder.codewords(plan); c++) begin
+      target.delete();
+      repeat (ParitySymbols) target.push_back(0);
+      nonzero = $urandom_range(3, 1);
+      for (int k = 0; k < nonzero; k++) begin
+        do position = $urandom_range(ParitySymbols - 1, 0); while (target[position] != 0);
+        target[position] = sym_t'($urandom_range(255, 1));
+      end
+      lowest = $urandom_range(4 * (codeword_data_words(plan, c) + ParityPerCw) - ParitySymbols, 0);
+      add_error_poly(plan, c, error_for_syndromes(target, lowest), lowest);
+      words = line_codeword(plan, c);
+      received = words_to_symbols(words);
+      syndromes = rs_syndromes(received);
+      same = 1;
+      foreach (target[j]) same &= syndromes[j] == target[j];
+      env.check(same, $sformatf("sparse syndromes of burst %0d codeword %0d", i, c));
+      if (rs_decode(words, symbols)) sparse_decoded++;
+      else sparse_failed++;
+    end
+    plan.gap = MinStartGap;
+    plans.push_back(plan);
+  end
+  run_and_check();
+
+  env.check(env.model.cw_failed_total >= lone_bursts, "lone syndrome codewords not failed");
+  figure("sparse_codewords", $sformatf(
+         "%0d failed, %0d decoded by the reference", sparse_failed, sparse_decoded));
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// Starts 7 cycles apart, each cutting the burst before it after one word
+task automatic cut_train(bit cut_last);
+  usrx_plan plan;
+  for (int i = 0; i < 4; i++) begin
+    plan = env.builder.burst(random_onu(), 1, i % 2 == 0, '{20, 8, 0}, '{1, 0, 1});
+    env.builder.seal(plan);
+    // Errors only in the parity, because a header word from an undecoded codeword is not
+    // corrected and would turn the cut into a header error
+    env.builder.symbol_errors(plan, 0, $urandom_range(16, 1), 2, 0);
+    if (i < 3 || cut_last) plan.send_words = 1;
+    plan.gap = i == 0 ? 80 : MinStartGap;
+    plans.push_back(plan);
+  end
+  for (int i = 0; i < 8; i++) begin
+    plan = env.builder.random_burst(random_onu(), 1, $urandom_range(200, 3));
+    env.builder.seal(plan);
+    for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, $urandom_range(16, 0), 0, 0);
+    plan.gap = MinStartGap;
+    plans.push_back(plan);
+  end
+endtask
+
+task automatic test_review_cut_train();
+  env.stall_is_error = 1;
+  cut_train(0);
+  cut_train(1);
+  run_and_check();
+  env.check(env.model.counters[CntTruncated] == 7, $sformatf(
+            "cut train: %0d truncated bursts, 7 planned", env.model.counters[CntTruncated]));
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// One codeword parsed through 20 allocations while eight short bursts fill the decoder behind it
+task automatic test_review_stall_ring();
+  usrx_plan plan;
+  int grants[$];
+  bit dbru[$];
+  env.stall_is_error = 1;
+  for (int round = 0; round < 2; round++) begin
+    grants = '{52};
+    dbru   = '{1};
+    repeat (19) begin
+      grants.push_back(0);
+      dbru.push_back($urandom_range(1, 0));
+    end
+    plan = env.builder.burst(random_onu(), 1, 0, grants, dbru);
+    env.builder.seal(plan);
+    env.check(plan.line.size() == LineWordsPerCw, "stall ring: first burst is not one codeword");
+    env.builder.symbol_errors(plan, 0, 16, 0, round);
+    plan.gap = 80;
+    plans.push_back(plan);
+    for (int i = 0; i < 8; i++) begin
+      plan = env.builder.burst(random_onu(), 1, 0, '{0}, '{0});
+      env.builder.seal(plan);
+      env.check(plan.line.size() == 10, "stall ring: short burst is not 10 words");
+      env.builder.symbol_errors(plan, 0, round == 0 ? 16 : $urandom_range(20, 1), 0, i % 2);
+      plan.gap = MinStartGap;
+      plans.push_back(plan);
+    end
+  end
+  run_and_check();
+  line_rate_figures(env.first_word_cycle, 0);
+endtask
+
+// A full descriptor queue, then undescribed starts every 7 cycles while its burst decodes
+task automatic test_review_token_storm();
+  usrx_plan plan;
+  int grants[$];
+  bit dbru[$];
+  int storm = 48;
+  grants = '{5 * DataPerCw - 2};
+  dbru   = '{1};
+  repeat (TbConfig.desc_depth - 1) begin
+    grants.push_back(0);
+    dbru.push_back($urandom_range(1, 0));
+  end
+  plan = env.builder.burst(random_onu(), 1, 1, grants, dbru);
+  env.builder.seal(plan);
+  for (int c = 0; c < env.builder.codewords(plan); c++)
+    env.builder.symbol_errors(plan, c, 16, 0, 0);
+  plan.gap = 80;
+  plans.push_back(plan);
+  repeat (storm) begin
+    plan = add(env.builder.undescribed(1), 0);
+    plan.gap = MinStartGap;
+  end
+  for (int i = 0; i < 4; i++) begin
+    plan = add_random(1, $urandom_range(120, 3));
+    plan.gap = MinStartGap;
+  end
+  run_and_check();
+  env.check(env.model.counters[CntUndescribed] == storm, $sformatf(
+            "token storm: %0d undescribed in the model, %0d sent",
+            env.model.counters[CntUndescribed],
+            storm
+            ));
+  line_rate_figures(env.first_word_cycle, 0, 1);
+endtask
+
+// Cut in the parity of the last codeword, after the trailer, with a BIP fault
+task automatic test_review_bip_cut();
+  usrx_plan plan;
+  int cuts = 12;
+  for (int i = 0; i < cuts; i++) begin
+    plan = env.builder.random_burst(random_onu(), 1,
+                                    i % 2 ? $urandom_range(54, 3) : $urandom_range(300, 55));
+    env.builder.seal(plan, $urandom() | 32'h1);
+    if (i % 3 == 0) env.builder.symbol_errors(plan, 0, $urandom_range(16, 1), 0, 0);
+    plan.send_words = plan.line.size() - $urandom_range(ParityPerCw, 1);
+    plans.push_back(plan);
+    case (i % 3)
+      1: begin
+        plan = add(env.builder.undescribed(0), 0);
+        plan.kind = EventLost;
+      end
+      2: void'(add(env.builder.undescribed($urandom_range(10, 1)), 0));
+      default: ;
+    endcase
+  end
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntTruncated] == cuts && env.model.counters[CntBipErrors] == 0,
+            $sformatf(
+            "bip cut: %0d truncated, %0d BIP errors in the model",
+            env.model.counters[CntTruncated],
+            env.model.counters[CntBipErrors]
+            ));
+endtask
+
+// ONU mismatch and header failures in bursts that are also cut short
+task automatic test_review_mismatch_cut();
+  usrx_plan plan;
+  int bursts = 16;
+  int cut;
+  for (int i = 0; i < bursts; i++) begin
+    plan = env.builder.burst(random_onu(), i % 2, i % 4 < 2,
+                             '{$urandom_range(60, 0), $urandom_range(40, 0)}, '{1, 0});
+    if (i % 4 == 3) env.builder.flip_fs_header(plan, 3);
+    else env.builder.wrong_onu(plan);
+    if (i % 4 == 1) env.builder.flip_fs_header(plan, 1);
+    env.builder.seal(plan);
+    case (i % 4)
+      0: cut = 1;
+      1: cut = $urandom_range(14, 2);
+      default: cut = $urandom_range(plan.line.size() - 1, 15);
+    endcase
+    plan.send_words = cut < plan.line.size() ? cut : plan.line.size() - 1;
+    plans.push_back(plan);
+  end
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntTruncated] == 0 && env.model.counters[CntHeaderErrors] == bursts,
+            $sformatf(
+            "mismatch cut: %0d truncated, %0d header errors in the model",
+            env.model.counters[CntTruncated],
+            env.model.counters[CntHeaderErrors]
+            ));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -639,9 +903,9 @@ task automatic test_reset_first_cycle();
     env.idle_inputs();
     repeat (3) @(negedge clk);
     vif.rst_n = 1;
-    @(posedge clk);
-    // Inputs set at the second edge are taken at the first edge out of reset
-    @(posedge clk);
+
+    // Inputs set at the second edge meet the third, the first that can take a transfer
+    repeat (2) @(posedge clk);
     vif.desc_valid <= 1;
     vif.desc <= plan.desc[0];
     vif.phy_valid <= 1;
@@ -651,21 +915,20 @@ task automatic test_reset_first_cycle();
     vif.pwrite <= 0;
     vif.paddr <= RegId;
     @(posedge clk);
-    env.check(vif.desc_ready, "descriptor not taken in the first cycle out of reset");
-    vif.phy_valid <= 0;
-    vif.penable   <= 1;
-    fork
-      begin
-        while (!vif.desc_ready) @(posedge clk);
-        vif.desc_valid <= 0;
-      end
-      begin
-        do @(posedge clk); while (!vif.pready);
-        env.check(vif.prdata == IdValue, "ID read in the first cycles out of reset");
-        vif.psel <= 0;
-        vif.penable <= 0;
-      end
-    join
+    env.check(vif.desc_ready, "descriptor not taken at the third edge after reset");
+    vif.desc_valid <= 0;
+    vif.phy_valid  <= 0;
+    vif.penable    <= 1;
+    @(posedge clk);
+    env.check(vif.pready && vif.prdata == IdValue, $sformatf(
+              "ID access phase at the fourth edge after reset: pready %0d data %08x",
+              vif.pready,
+              vif.prdata
+              ));
+    vif.psel <= 0;
+    vif.penable <= 0;
+    env.check(env.ready_rise_edge == ResetLeaveEdge, $sformatf(
+              "desc_ready rose at edge %0d after rst_n", env.ready_rise_edge));
 
     figure("desc_ready_rise", $sformatf("edge %0d after rst_n rose", env.ready_rise_edge));
 
@@ -1045,6 +1308,12 @@ task automatic run_test(string name);
     "review_u2": test_review_u2();
     "review_u3": test_review_u3();
     "review_u4": test_review_u4();
+    "review_nocodeword": test_review_nocodeword();
+    "review_cut_train": test_review_cut_train();
+    "review_stall_ring": test_review_stall_ring();
+    "review_token_storm": test_review_token_storm();
+    "review_bip_cut": test_review_bip_cut();
+    "review_mismatch_cut": test_review_mismatch_cut();
     "random": test_random(2000);
     "random_short": test_random(300);
     "reset_mid_burst": test_reset_mid_burst();

@@ -35,6 +35,10 @@ module tb;
 
   olv_usrx_if vif (.clk(clk));
 
+  // The outcome port is plain bits, so it is cast into the interface's enum
+  logic [2:0] br_outcome;
+  assign vif.br.outcome = usrx_outcome_e'(br_outcome);
+
   olv_usrx #(
       .Config(TbConfig)
   ) dut (
@@ -98,7 +102,7 @@ module tb;
       .br_frame       (vif.br.frame),
       .br_start_time  (vif.br.start_time),
       .br_ind         (vif.br.ind),
-      .br_outcome     (vif.br.outcome),
+      .br_outcome     (br_outcome),
       .br_bip_errors  (vif.br.bip_errors),
       .br_cw_count    (vif.br.cw_count),
       .br_cw_corrected(vif.br.cw_corrected),

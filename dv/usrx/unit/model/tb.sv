@@ -147,6 +147,47 @@ module tb;
              fail_count, ok_count);
   endtask
 
+  // Syndromes 1, 0, ..., 0 are 32 symbols from every codeword; sparse syndromes come out as asked
+  task automatic test_lone_syndrome();
+    logic [31:0] data[$], words[$];
+    sym_t lone[$] = lone_syndrome_error();
+    sym_t target[$], error[$], symbols[$], syndromes[$];
+    int corrected, lowest, index;
+    expect_int("lone error terms", lone.size(), 32);
+    expect_int("lone error at 1", poly_eval(lone, 8'd1), 1);
+    for (int trial = 0; trial < 40; trial++) begin
+      data.delete();
+      repeat (CwDataWords) data.push_back($urandom());
+      words = {data, rs_encode(data)};
+      target.delete();
+      repeat (32) target.push_back(0);
+      if (trial == 0) begin
+        target[0] = 1;
+        error = lone;
+        lowest = 100;
+      end else begin
+        repeat ($urandom_range(
+            3, 1
+        ))
+        target[$urandom_range(31, 0)] = sym_t'($urandom_range(255, 1));
+        lowest = $urandom_range(4 * CwWords - 32, 0);
+        error  = error_for_syndromes(target, lowest);
+      end
+      symbols = words_to_symbols(words);
+      foreach (error[k]) begin
+        index = symbols.size() - 1 - (lowest + k);
+        symbols[index] ^= error[k];
+      end
+      syndromes = rs_syndromes(symbols);
+      foreach (target[i])
+      expect_int($sformatf("trial %0d syndrome %0d", trial, i), syndromes[i], target[i]);
+      if (trial == 0) begin
+        words = symbols_to_words(symbols);
+        expect_int("lone syndrome word decodes", rs_decode(words, corrected), 0);
+      end
+    end
+  endtask
+
   task automatic test_hec();
     logic [63:0] header, received, corrected;
     int width, flipped, first, second, third;
@@ -349,6 +390,28 @@ module tb;
     expect_int("undescribed", model.counters[CntUndescribed], 1);
     expect_int("cut beats damaged", model.exp_beat[4].beat.err, 1);
 
+    // PLOAMu cut right after the header is not counted, one cut after three words is dropped
+    desc[0].frame = 103;
+    desc[1].frame = 103;
+    foreach (desc[i]) model.step('0, 1, desc[i], cycle++);
+    model.step('0, 0, '0, cycle++);
+    chunk = line[0:0];
+    drive(model, chunk, 103, 20, cycle);
+    desc[0].frame = 104;
+    desc[1].frame = 104;
+    foreach (desc[i]) model.step('0, 1, desc[i], cycle++);
+    model.step('0, 0, '0, cycle++);
+    expect_int("ploam not started", model.counters[CntPloamDropped], 0);
+    chunk = line[0:3];
+    drive(model, chunk, 104, 20, cycle);
+    phy = '0;
+    phy.lost = 1;
+    phy.frame = 105;
+    model.step(phy, 0, '0, cycle++);
+    expect_int("ploam cut", model.counters[CntPloamDropped], 1);
+    expect_int("ploam cut reports", model.exp_report.size(), 4);
+    expect_int("ploam cut outcome", model.exp_report[3].report.outcome, OutcomeTruncated);
+
     // Excess words after the lost event
     phy = '0;
     phy.valid = 1;
@@ -360,6 +423,7 @@ module tb;
     test_field();
     test_rs_generator();
     test_rs_codec(600);
+    test_lone_syndrome();
     test_hec();
     test_model();
     if (failures == 0 && checks > 0) begin
