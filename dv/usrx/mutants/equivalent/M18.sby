@@ -1,0 +1,44 @@
+# The extra generate index is one past the sixteen omega terms, so the twisted term it builds is
+# assigned outside omega_term and is never summed
+# The front end rejects a constant index past an array, so both copies are read with that check
+# lowered to a warning.
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --no-implicit-memories -Wno-index-oob gold/olv_gf_table_pkg.sv gold/olv_gf_pkg.sv gold/olv_usrx_pkg.sv gold/olv_rs_chien.sv --top olv_rs_chien
+script step.ys
+rename olv_rs_chien gold
+design -stash gold
+read_slang -D SYNTHESIS --no-implicit-memories -Wno-index-oob gate/olv_gf_table_pkg.sv gate/olv_gf_pkg.sv gate/olv_usrx_pkg.sv gate/olv_rs_chien.sv --top olv_rs_chien
+script step.ys
+rename olv_rs_chien gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+prep -top miter
+
+[file step.ys]
+# Registers become inputs (present state) and outputs (next state)
+prep -flatten -top olv_rs_chien
+memory_map
+async2sync
+autoname
+expose -dff -evert-dff
+opt_clean
+
+[files]
+gold/olv_gf_table_pkg.sv gold/rtl/usrx/olv_gf_table_pkg.sv
+gold/olv_gf_pkg.sv gold/rtl/usrx/olv_gf_pkg.sv
+gold/olv_usrx_pkg.sv gold/rtl/usrx/olv_usrx_pkg.sv
+gold/olv_rs_chien.sv gold/rtl/usrx/olv_rs_chien.sv
+gate/olv_gf_table_pkg.sv gate/rtl/usrx/olv_gf_table_pkg.sv
+gate/olv_gf_pkg.sv gate/rtl/usrx/olv_gf_pkg.sv
+gate/olv_usrx_pkg.sv gate/rtl/usrx/olv_usrx_pkg.sv
+gate/olv_rs_chien.sv gate/rtl/usrx/olv_rs_chien.sv
