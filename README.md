@@ -60,7 +60,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | the regression in `dv/regress.list` |
+| `make test` | the allocator's section of the regression in `dv/regress.list` |
 | `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
@@ -72,7 +72,8 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | `make gate` | the sr netlist through one top-level test and a reset check from unknown state |
 
 CI runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`
-through `.ci/run`. The layout, equivalence and gate-level runs are outside CI. The tools behind these targets and their versions are listed in
+through `.ci/run`, and for the upstream receiver (below) `make lint`, `make test`, `make elab`,
+`make header-check` and `make mutants` with `BLOCK=usrx`. The layout, equivalence and gate-level runs are outside CI. The tools behind these targets and their versions are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -110,3 +111,105 @@ detailed route, with the macros' single timing view at both corners. The cell co
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
 to depth 30), each at small sizes and each with cover checks.
+
+## Upstream burst receiver (olv_usrx)
+
+The upstream burst receiver is the first companion block. It takes the descrambled words of
+XGS-PON upstream bursts from the PHY adaptation, matches each burst to the scheduler's
+descriptors by frame and StartTime, decodes its RS(248,216) codewords, parses the FS burst and
+delineates the XGEM frames of every allocation. Its allocation-status records carry exactly the
+fields of the allocator's status input, so `st_*` connects straight to `olv_dba`. It builds and
+tests on its own, from `rtl/usrx/olv_usrx.f`, which also lists the shared RAM wrappers and the
+reset synchronizer.
+
+```
+  descriptors       PHY words, start and lost events
+       |                        |
+  +----v------------------------v----+
+  | olv_usrx_burst: descriptor FIFO, |
+  | event matching, segmentation     |
+  +---+-----------------+--------+---+
+      | tokens,         | words  |
+      | descriptors     v        v
+      |          +-----------+ +-------------+
+      |          | olv_rs_syn| | olv_rs_buf  |
+      |          +-----+-----+ | delay RAM,  |
+      |                v       | correction  |
+      |          +-----------+ +--^-------+--+
+      |          | olv_rs_kes|    | head  |
+      |          +-----+-----+    |       |
+      |                v          |       |
+      |          +----------------+-+     |
+      |          | olv_rs_chien     |     |
+      |          | search, Forney,  |     |
+      |          | ring of stacks   |     |
+      |          +------------------+     |
+  +---v-----------------------------------v---+
+  | olv_usrx_fs: header HEC, PLOAMu, DBRu, BIP +----> PLOAMu messages
+  +---------------------+---------------------+
+                        v
+  +---------------------+---------------------+
+  | olv_usrx_xgem: delineation (olv_bch_hec)  +----> XGEM frames, status records, burst reports
+  +---------------------+---------------------+
+                        v
+  +---------------------+---------------------+
+  | olv_usrx_ctl: APB, counters, per-ONU RAM  +----> APB, irq
+  +-------------------------------------------+
+```
+
+### Features
+
+- One word per cycle at 311.04 MHz with no backpressure on the line, for any burst sequence with
+  the minimum gap and every codeword in error.
+- RS(248,216) decoding of full and shortened codewords: syndromes at four bytes a cycle, a
+  reformulated inversionless Berlekamp-Massey solver at two iterations a cycle (16 cycles a
+  codeword), and a Chien and Forney search at eight positions a cycle with an error stack per
+  codeword.
+- Bursts matched to descriptors by frame and StartTime, so lost, missed, undescribed, truncated
+  and over-long bursts and a reset in mid-burst never pair a burst with the wrong descriptors.
+- FS header and XGEM header HEC (double-error correcting BCH with parity), PLOAMu messages behind
+  a FIFO, DBRu CRC-8, BIP-32, idle frames, and one status record per descriptor, always in order.
+- 19 global counters, four per-ONU counters for 256 ONUs in an SRAM, and eight interrupt causes.
+
+The specification is [doc/usrx/interface.rst](doc/usrx/interface.rst), the microarchitecture is
+described in [doc/usrx/architecture.rst](doc/usrx/architecture.rst), the design review in
+[doc/usrx/design_review.rst](doc/usrx/design_review.rst) and open items in
+[doc/usrx/known_issues.rst](doc/usrx/known_issues.rst). The register header is
+[sw/olv_usrx_regs.h](sw/olv_usrx_regs.h).
+
+### Using it
+
+Every target takes `BLOCK=usrx`.
+
+| Command | What it does |
+|---|---|
+| `make lint BLOCK=usrx` | Verilator `-Wall` and slang on the block |
+| `make test BLOCK=usrx` | the receiver's section of `dv/regress.list`: unit tests, the model's self-test and the top-level tests |
+| `make test BLOCK=usrx VARIANT=usrx TEST=review_u1 SEED=1` | one top-level test |
+| `make elab BLOCK=usrx` | elaboration with the chip rules |
+| `make synth BLOCK=usrx` | synthesis for ASAP7 at 311.04 MHz, macros as black boxes |
+| `make header-check` | compiles the register header and checks its definitions |
+| `make mutants BLOCK=usrx` | the planted faults of `dv/usrx/mutants/table.tsv` |
+
+Coverage, proofs in CI, layout, equivalence and gate-level runs are not set up for this block yet
+(`make coverage`, `make formal`, `make pnr`, `make equiv` and `make gate` refuse `BLOCK=usrx`).
+The proofs written so far run with `dv/usrx/formal/run.sh` and are listed in the known issues.
+
+### Measured results
+
+Each figure was measured by the command in its row at the shipped sizes, seed 1. The top-level
+tests print theirs on `FIGURE` lines and fail when a word is lost, a queue overflows or a count
+differs from the model. The budgets are those of the receiver's plan. No area target was set for
+this block; synthesis reports its cell count.
+
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Line rate with every codeword in error, a burst of 10,602 words of full codewords (16 symbol errors each) | no word lost, no queue overflow | 10,602 words in 10,613 cycles, no loss, 171 corrected codewords as the model | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
+| A full codeword, a 9-word last codeword, then minimum bursts with 6-cycle gaps, every codeword in error | no word lost, no queue overflow | no loss, 20 corrected and 6 failed codewords as the model | `make test BLOCK=usrx VARIANT=usrx TEST=review_u4` |
+| Solver time per codeword | 16 cycles or fewer | 16 cycles, every gap between back-to-back codewords | `make test BLOCK=usrx VARIANT=unit:dv/usrx/unit/kes/tb.f TEST=throughput ARGS=+TEST=throughput` |
+| Search time per codeword of L words | ceil(L / 2) cycles | 31 cycles for 62 words, 5 for 9 words | `make test BLOCK=usrx VARIANT=unit:dv/usrx/unit/chien/tb.f TEST=throughput ARGS=+TEST=throughput` |
+| Delay buffer high-water mark | within its 512 words | 104 words | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
+| Decoding latency, start word to the burst's first XGEM beat | none set | 131 cycles (70 from the end of the first codeword) | `make test BLOCK=usrx VARIANT=usrx TEST=latency` |
+| Standard cells, RAM macros excluded | reported | 93,636 (three macros) | `make synth BLOCK=usrx` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +306.4 ps | `make synth BLOCK=usrx` |
+| Planted faults | each killed or proved equivalent, at most two waived | 29 rows (one of the 30 drawn did not build): 20 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
