@@ -1,7 +1,7 @@
 # With the clear reduced to complete && cut, which can never hold, the word count keeps its value
 # after a codeword ends instead of going to zero. The count is read only for a word without
-# cw_first, and the burst unit sends such a word only inside an open codeword (Internal
-# interfaces of olv_usrx, item 1), which rs_syn_env assumes on the gold copy.
+# cw_first, and the burst unit sends such a word only inside an open codeword (its segmentation in
+# the receiver's microarchitecture, section Burst unit), which rs_syn_env assumes on the gold copy.
 [options]
 mode prove
 
