@@ -379,26 +379,12 @@ module olv_usrx
 
   // Assertions
 `ifndef SYNTHESIS
-  // Reset-state checks wait for the first clock edge in reset, so that a run started from random
-  // register contents does not trip them before the reset has been applied
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
+  // pl_valid in reset is checked where it is driven, by the parser's own reset-state assertion
   olv_usrx_no_desc_in_reset_a :
   assert property (@(posedge clk) !rst_sync_n |-> !desc_ready);
 
   olv_usrx_no_apb_in_reset_a :
   assert property (@(posedge clk) !rst_sync_n |-> !pready);
-
-  olv_usrx_no_ploam_in_reset_a :
-  assert property (@(posedge clk) reset_seen && !rst_sync_n |-> !pl_valid);
 
   olv_usrx_ploam_stable_a :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
