@@ -1,17 +1,20 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys job under dv/formal/, one line of result per job
+# Runs every SymbiYosys job under dv/formal/, or under another block's proof folder, one line of
+# result per job
 #
-#   run.sh [--build DIR] [--jobs N]
+#   run.sh [--build DIR] [--jobs N] [--root DIR]
 
 set -u
 
 build=build/formal
 jobs=$(nproc)
+root=$(cd "$(dirname "$0")" && pwd)
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
+    --root) root=$(cd "$2" && pwd) || exit 2; shift 2 ;;
     *) echo "formal: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -20,7 +23,6 @@ command -v sby > /dev/null || { echo "formal: required tool 'sby' is not install
 
 # Every job gets its own time limit, so one slow proof cannot hold up the others
 limit=${FORMAL_TIMEOUT:-1800}
-root=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 rm -rf "$build/results"

@@ -193,7 +193,9 @@ Every target takes `BLOCK=usrx`.
 
 Coverage, proofs in CI, layout, equivalence and gate-level runs are not set up for this block yet
 (`make coverage`, `make formal`, `make pnr`, `make equiv` and `make gate` refuse `BLOCK=usrx`).
-The proofs written so far run with `dv/usrx/formal/run.sh` and are listed in the known issues.
+The proofs written so far run with `dv/formal/run.sh --root dv/usrx/formal` (with
+`FORMAL_TIMEOUT=300` for the five-minute limit they were written to) and are listed in the known
+issues.
 
 ### Measured results
 
