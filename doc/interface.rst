@@ -669,14 +669,17 @@ Surplus rounds
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
 Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 visited all its slots and ended
-with W above 0 and R above 0. The quantum Q is set once per pass from the W of round 1 and the
-minimum grant G: Q is G when W = 0, and otherwise the larger of ceil(F / W) and G. Every round of
-the pass uses this Q. Sizing it from the whole frame rather than the room left, and keeping it for
-the later rounds, makes every visit worth the same, so a T-CONT that comes first in a later round
-gains nothing over the others. Each round visits N slots, starting at the resume pointer P and
-wrapping.
+with W above 0 and R above 0. Each round has its own quantum Q, set at the start of the round from
+the room R and the weight sum W at that moment and the minimum grant G: Q is G when W = 0, and
+otherwise the larger of ceil(R / W) and G. This is water filling. A round offers the room left in
+proportion to weight, the slots that reach their demand or maximum drop out of W, and the next
+round shares what they left among the others. Each round visits N slots, starting at the resume
+pointer P and wrapping.
 
-For each visited eligible slot, with its data words so far x, demand D and maximum M:
+For example, take 1,024 backlogged slots of weight 1 with no guarantee, 1,000 of them with a
+maximum of 10 words and 24 uncapped, 256 bursts of 40 overhead words and a DBRu each, and F =
+38,880. Round 1 has Q = 38: it spends 11,264 words on overhead and DBRu, 10,000 on the capped slots
+and 912 on the others, and leaves R = 16,704 with W = 24. Round 2 has Q = 696 and fills the frame.
 
 * Probe (round 1 only): a monitor-sourced slot with demand 0, a maximum above 0, no allocation
   yet in this map and a poll age at least the poll interval is offered a probe of min(G, M) data
@@ -700,13 +703,19 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
 * Otherwise the deficit becomes 0.
 
 The surplus rounds also end the moment R reaches 0. Ending at the first cut slot, and resuming
-there in the next frame with its turn still open, is what keeps every T-CONT within one quantum
-of its weighted share: the slot that the room cut is served first next time from what it was
-owed, and no slot gathers allowance in a round that has no room left for it. The turn is open
-from the cut until the next round 1 starts, whatever that round then grants.
+there in the next frame with its turn still open, is what keeps every T-CONT near its weighted
+share: the slot that the room cut is served first next time from what it was owed, and no slot
+gathers allowance in a round that has no room left for it. The turn is open from the cut until
+the next round 1 starts, whatever that round then grants.
+
+A T-CONT's weighted share of the surplus is its max-min fair share. Every T-CONT whose demand and
+maximum allow it gets the same number of words per unit of weight, and one that its demand or
+maximum stops below that level gets exactly what it can take. Over 64 overloaded frames with a
+steady population, each T-CONT's surplus stays within one quantum of its share, where one quantum
+is its weight times the largest round quantum of those frames.
 
 A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset and
-carries over between rounds and frames. The round-1 quantum is shown in QUANTUM.
+carries over between rounds and frames. The quantum of round 1 is shown in QUANTUM.
 
 The minimum grant applies to surplus grants and probes only. Fixed and assured grants are sized
 by credit, demand, maximum and room alone.
