@@ -264,7 +264,7 @@ every slot once.
    * - assured sweep
      - slots 0 to N-1: hints and assured grants
    * - surplus
-     - up to four rounds, each a sweep from the resume pointer
+     - up to four rounds, each a sweep in slot order
    * - pack
      - records are streamed to the framer, then ``map_done``
 
@@ -296,7 +296,7 @@ A deadline before the end of the fixed sweep (in the drain, commit or fixed phas
 sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass
 cut short by the deadline after the fixed sweep leaves every slot as far as its assured sweep and
 surplus rounds got, which depends on cycle timing. That covers the deficits and the resume
-pointer, which can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn), and
+pointer, which can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn and bit 17 an unfinished round), and
 also the assured-credit fractions, the hints consumed, the probes made (and so the poll ages) and
 the SHORTFALL count, which cannot. A pass
 abandoned by a strobe leaves each slot as far as its sweeps got. Records that its fixed sweep did
@@ -461,7 +461,7 @@ ignored without error, except where a write is said to clear.
    * - 0x068
      - RESUME
      - RO
-     - [9:0] surplus resume pointer, [16] its turn is open
+     - [9:0] surplus resume pointer, [16] its turn is open, [17] a round is unfinished
    * - 0x070
      - MAP_CYCLES
      - RO, write clears [31:16]
@@ -469,7 +469,7 @@ ignored without error, except where a write is said to clear.
    * - 0x074
      - QUANTUM
      - RO
-     - round-1 quantum of the latest pass, 0 if no surplus round ran
+     - quantum of the first fresh round of the latest pass, 0 if none ran
    * - 0x078
      - LIVE_PARAM
      - RO
@@ -668,45 +668,58 @@ Surplus rounds
 ~~~~~~~~~~~~~~
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
-Otherwise round 1 runs, and round r (2 to 4) runs when round r-1 visited all its slots and ended
-with W above 0 and R above 0. Each round has its own quantum Q, set at the start of the round from
-the room R and the weight sum W at that moment and the minimum grant G: Q is G when W = 0, and
-otherwise the larger of ceil(R / W) and G. This is water filling. A round offers the room left in
-proportion to weight, the slots that reach their demand or maximum drop out of W, and the next
-round shares what they left among the others. Each round visits N slots, starting at the resume
-pointer P and wrapping.
+Otherwise the pass runs up to four rounds. A round visits slots in index order, and each round
+has its own quantum Q. A fresh round visits every slot from 0 to N-1, and its quantum is set at
+its start from the room R and the weight sum W at that moment and the minimum grant G: Q is G
+when W = 0, and otherwise the larger of ceil(R / W) and G. W is the sum of the weights of the
+eligible slots with weight above 0 whose data words so far are below both their demand and their
+maximum. This is water filling. A round offers the room left in proportion to weight, the slots
+that reach their demand or maximum drop out of W, and the next round shares what they left among
+the others.
+
+A round that the room stops before its last slot is unfinished, and the next pass that runs
+surplus rounds finishes it before anything else: its first round visits only the slots from the
+resume pointer P to N-1, with the quantum of the unfinished round. Slots below P are passed over
+in that round (no grant, no change to their deficit). Every fresh round then starts from slot 0.
+So each round, whichever pass it ends in, gives every slot exactly one visit at that round's
+quantum, and a slot that the room cut loses no visit to a slot that came earlier in the ring.
+Round r+1 runs when round r reached slot N-1 and ended with W above 0 and R above 0, and at most
+four rounds run in a pass, a finishing round included.
 
 For example, take 1,024 backlogged slots of weight 1 with no guarantee, 1,000 of them with a
 maximum of 10 words and 24 uncapped, 256 bursts of 40 overhead words and a DBRu each, and F =
-38,880. Round 1 has Q = 38: it spends 11,264 words on overhead and DBRu, 10,000 on the capped slots
-and 912 on the others, and leaves R = 16,704 with W = 24. Round 2 has Q = 696 and fills the frame.
+38,880. With no round unfinished, round 1 has Q = 38: it spends 11,264 words on overhead and
+DBRu, 10,000 on the capped slots and 912 on the others, and leaves R = 16,704 with W = 24. Round 2
+has Q = 696 and fills the frame.
 
-* Probe (round 1 only): a monitor-sourced slot with demand 0, a maximum above 0, no allocation
-  yet in this map and a poll age at least the poll interval is offered a probe of min(G, M) data
-  words, made when its cost fits in R. A probe does not change the deficit or the resume pointer.
+For each visited eligible slot, with its data words so far x, demand D and maximum M:
+
+* Probe (first fresh round only): a monitor-sourced slot with demand 0, a maximum above 0, no
+  allocation yet in this map and a poll age at least the poll interval is offered a probe of
+  min(G, M) data words, made when its cost fits in R. A probe does not change the deficit or the
+  resume pointer.
 * Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
   w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x). The one exception is
-  the first slot visited by round 1 when the previous surplus pass ended by cutting that slot
-  (its turn is open) and its deficit is at least G: its allowance is the deficit alone. A cut
-  leaves at least G owed, so the deficit can only be below G there when a commit has raised G
-  since the cut, and the slot then takes an ordinary turn.
+  the slot at P in a finishing round when the unfinished round ended by cutting that slot (its
+  turn is open) and its deficit is at least G: its allowance is the deficit alone. A cut leaves
+  at least G owed, so the deficit can only be below G there when a commit has raised G since the
+  cut, and the slot then takes an ordinary turn.
 
   * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
-    becomes the slot after this one.
+    becomes the slot after this one (0 after slot N-1).
   * Otherwise the slot is cut: g is 0 when R is below the extras, and otherwise the lesser of
     R - extras and the want less G; a g below G becomes 0. So a cut always leaves at least G
-    owed. A grant above 0 is an allocation. P becomes this slot, and the surplus rounds end here:
-    no further slot is visited and no further round runs.
+    owed. A grant above 0 is an allocation. P becomes this slot, its turn is open, and the
+    surplus rounds end here: no further slot is visited and no further round runs.
 
-  The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise. The slot joins W of
-  the next round when D - x - g and M - x - g are both above 0.
+  The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise.
 * Otherwise the deficit becomes 0.
 
-The surplus rounds also end the moment R reaches 0. Ending at the first cut slot, and resuming
-there in the next frame with its turn still open, is what keeps every T-CONT near its weighted
-share: the slot that the room cut is served first next time from what it was owed, and no slot
-gathers allowance in a round that has no room left for it. The turn is open from the cut until
-the next round 1 starts, whatever that round then grants.
+The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
+unless that happened with the grant to slot N-1. A pass that ends this way, or by a cut, leaves
+its round unfinished with P on the first slot not fully served, so the slot that the room cut is
+served first next time from what it was owed, and no slot gathers allowance in a round that has
+no room left for it. The turn is open from the cut until the finishing round visits the slot.
 
 A T-CONT's weighted share of the surplus is its max-min fair share. Every T-CONT whose demand and
 maximum allow it gets the same number of words per unit of weight, and one that its demand or
@@ -714,8 +727,8 @@ maximum stops below that level gets exactly what it can take. Over 64 overloaded
 steady population, each T-CONT's surplus stays within one quantum of its share, where one quantum
 is its weight times the largest round quantum of those frames.
 
-A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset and
-carries over between rounds and frames. The quantum of round 1 is shown in QUANTUM.
+A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset, with
+no round unfinished. The quantum of the first fresh round is shown in QUANTUM.
 
 The minimum grant applies to surplus grants and probes only. Fixed and assured grants are sized
 by credit, demand, maximum and room alone.
