@@ -7,8 +7,13 @@
 
 module olv_cfg
   import olv_pkg::*;
+  import olv_cfg_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config = DefaultConfig,
+    parameter type tc_request_t = olv_pkg::tc_req_t,
+    parameter type tc_response_t = olv_pkg::tc_entry_t,
+    parameter type onu_request_t = olv_pkg::onu_req_t,
+    parameter type onu_response_t = olv_pkg::onu_entry_t
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -37,26 +42,26 @@ module olv_cfg
     output logic                     commit_done,
 
     // T-CONT SRAM
-    output logic      csw_tc_valid,
-    output tc_req_t   csw_tc_req,
-    input  logic      csw_tc_gnt,
-    input  logic      csw_tc_rvalid,
-    output logic      cmd_tc_valid,
-    output tc_req_t   cmd_tc_req,
-    input  logic      cmd_tc_gnt,
-    input  logic      cmd_tc_rvalid,
-    input  tc_entry_t tc_rdata,
+    output logic         csw_tc_valid,
+    output tc_request_t  csw_tc_req,
+    input  logic         csw_tc_gnt,
+    input  logic         csw_tc_rvalid,
+    output logic         cmd_tc_valid,
+    output tc_request_t  cmd_tc_req,
+    input  logic         cmd_tc_gnt,
+    input  logic         cmd_tc_rvalid,
+    input  tc_response_t tc_rdata,
 
     // ONU SRAM
-    output logic       csw_onu_valid,
-    output onu_req_t   csw_onu_req,
-    input  logic       csw_onu_gnt,
-    input  logic       csw_onu_rvalid,
-    output logic       cmd_onu_valid,
-    output onu_req_t   cmd_onu_req,
-    input  logic       cmd_onu_gnt,
-    input  logic       cmd_onu_rvalid,
-    input  onu_entry_t onu_rdata,
+    output logic          csw_onu_valid,
+    output onu_request_t  csw_onu_req,
+    input  logic          csw_onu_gnt,
+    input  logic          csw_onu_rvalid,
+    output logic          cmd_onu_valid,
+    output onu_request_t  cmd_onu_req,
+    input  logic          cmd_onu_gnt,
+    input  logic          cmd_onu_rvalid,
+    input  onu_response_t onu_rdata,
 
     // Live parameters
     output sched_t                              sched,
@@ -96,10 +101,6 @@ module olv_cfg
 );
 
   localparam int unsigned NumCounters = NumEvents + 1;
-  localparam int unsigned NumArgs = 4;
-  localparam int unsigned RdWords = 10;
-  localparam int unsigned OpW = 4;
-  localparam int unsigned ExecW = 8;
   localparam int unsigned QueueCountW = $clog2(Config.cmd_depth + 1);
   localparam int unsigned StatusCountW = 3;
   localparam int unsigned QuietOffsetW = 4;
@@ -374,7 +375,11 @@ module olv_cfg
   end
 
   olv_cfg_cmd #(
-      .Config(Config)
+      .Config        (Config),
+      .tc_request_t  (tc_request_t),
+      .tc_response_t (tc_response_t),
+      .onu_request_t (onu_request_t),
+      .onu_response_t(onu_response_t)
   ) u_cmd (
       .clk           (clk),
       .rst_n         (rst_n),

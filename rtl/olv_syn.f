@@ -5,6 +5,10 @@ rtl/olv_ram_sp.sv
 rtl/olv_arb.sv
 rtl/olv_mem.sv
 rtl/olv_seq.sv
+rtl/olv_cfg_pkg.sv
+rtl/olv_cfg_cmd_queue.sv
+rtl/olv_cfg_cmd_exec.sv
+rtl/olv_cfg_commit.sv
 rtl/olv_cfg_cmd.sv
 rtl/olv_cfg_ploam.sv
 rtl/olv_cfg.sv

@@ -25,12 +25,16 @@ cover: depth 40
 smtbmc yices
 
 [script]
-~prove_d2: read_slang -D SYNTHESIS olv_pkg.sv olv_seq.sv olv_cfg_cmd.sv cfg_cmd_formal.sv --top cfg_cmd_formal
-prove_d2: read_slang -D SYNTHESIS -G CmdDepth=2 olv_pkg.sv olv_seq.sv olv_cfg_cmd.sv cfg_cmd_formal.sv --top cfg_cmd_formal
+~prove_d2: read_slang -D SYNTHESIS olv_pkg.sv olv_cfg_pkg.sv olv_seq.sv olv_cfg_cmd_queue.sv olv_cfg_cmd_exec.sv olv_cfg_commit.sv olv_cfg_cmd.sv cfg_cmd_formal.sv --top cfg_cmd_formal
+prove_d2: read_slang -D SYNTHESIS -G CmdDepth=2 olv_pkg.sv olv_cfg_pkg.sv olv_seq.sv olv_cfg_cmd_queue.sv olv_cfg_cmd_exec.sv olv_cfg_commit.sv olv_cfg_cmd.sv cfg_cmd_formal.sv --top cfg_cmd_formal
 prep -top cfg_cmd_formal
 
 [files]
 ../../../rtl/olv_pkg.sv
+../../../rtl/olv_cfg_pkg.sv
 ../../../rtl/olv_seq.sv
+../../../rtl/olv_cfg_cmd_queue.sv
+../../../rtl/olv_cfg_cmd_exec.sv
+../../../rtl/olv_cfg_commit.sv
 ../../../rtl/olv_cfg_cmd.sv
 cfg_cmd_formal.sv

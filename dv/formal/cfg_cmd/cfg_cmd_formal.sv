@@ -203,7 +203,7 @@ module cfg_cmd_formal
   assign legal = (push_op >= OpW'(1)) && (push_op <= OpW'(8));
   assign expect_ok = legal && (32'(entries) < CmdDepth);
   assign pushed = push_valid && expect_ok;
-  assign popped = u_cmd.pop;
+  assign popped = u_cmd.u_queue.pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +223,7 @@ module cfg_cmd_formal
   logic [  EntryW-1:0] ahead;
   logic [        31:0] tracked_place;
 
-  assign tracked_place = (32'(u_cmd.head) + 32'(ahead)) % CmdDepth;
+  assign tracked_place = (32'(u_cmd.u_queue.head) + 32'(ahead)) % CmdDepth;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,11 +251,11 @@ module cfg_cmd_formal
       // push changes nothing
       assert (push_ok == expect_ok);
       assert (32'(entries) <= CmdDepth);
-      assert (32'(queue_count) + 32'(u_cmd.push_q) == 32'(entries));
+      assert (32'(queue_count) + 32'(u_cmd.u_queue.push_q) == 32'(entries));
 
       // A command leaves only from a valid head
       if (popped) begin
-        assert (u_cmd.head_valid);
+        assert (u_cmd.u_queue.head_valid);
         assert (entries != '0);
       end
 
@@ -263,29 +263,30 @@ module cfg_cmd_formal
       if (tracking) begin
         assert (ahead < entries);
         if (ahead == '0) begin
-          assert (u_cmd.head_cmd.op == tracked_op);
-          assert (u_cmd.head_cmd.arg0 == tracked_arg0);
-          assert (u_cmd.head_cmd.arg1 == tracked_arg1);
-          assert (u_cmd.head_cmd.arg2 == tracked_arg2);
-          assert (u_cmd.head_cmd.arg3 == tracked_arg3);
+          assert (u_cmd.u_queue.head_cmd.op == tracked_op);
+          assert (u_cmd.u_queue.head_cmd.arg0 == tracked_arg0);
+          assert (u_cmd.u_queue.head_cmd.arg1 == tracked_arg1);
+          assert (u_cmd.u_queue.head_cmd.arg2 == tracked_arg2);
+          assert (u_cmd.u_queue.head_cmd.arg3 == tracked_arg3);
         end
       end
 
       // Invariants for the induction: valid entries run from the head, the tail follows them and
       // any push in flight, the engine and the commit sweep work only on a head of their own
       // kind, and the tracked command sits ahead places behind the head
-      assert (32'(u_cmd.tail) == (32'(u_cmd.head) + 32'(queue_count) + 32'(u_cmd.push_q)) %
-              CmdDepth);
-      if (u_cmd.push_q) begin
-        assert (32'(u_cmd.push_slot) == (32'(u_cmd.head) + 32'(queue_count)) % CmdDepth);
+      assert (32'(u_cmd.u_queue.tail) ==
+              (32'(u_cmd.u_queue.head) + 32'(queue_count) + 32'(u_cmd.u_queue.push_q)) % CmdDepth);
+      if (u_cmd.u_queue.push_q) begin
+        assert (32'(u_cmd.u_queue.push_slot) ==
+                (32'(u_cmd.u_queue.head) + 32'(queue_count)) % CmdDepth);
       end
       for (int unsigned index = 0; index < CmdDepth; index++) begin
-        assert (u_cmd.queue_valid[index] ==
-                ((index + CmdDepth - 32'(u_cmd.head)) % CmdDepth < 32'(queue_count)));
+        assert (u_cmd.u_queue.queue_valid[index] ==
+                ((index + CmdDepth - 32'(u_cmd.u_queue.head)) % CmdDepth < 32'(queue_count)));
       end
-      // The engine's idle state is its first, and slang cannot name it through the instance
-      if (u_cmd.eng_state != '0) begin
-        assert (u_cmd.head_valid && !u_cmd.head_commit && !u_cmd.commit_active && !commit_done);
+      if (!u_cmd.engine_idle) begin
+        assert (u_cmd.u_queue.head_valid && !u_cmd.u_queue.head_commit &&
+                !u_cmd.commit_active && !commit_done);
       end
       if (u_cmd.commit_active || commit_done) begin
         assert (commit_pending && phase == PhCommit && !u_seq.hold_q);
@@ -294,11 +295,11 @@ module cfg_cmd_formal
         assert (commit_pending);
       end
       if (tracking) begin
-        assert (u_cmd.queue[tracked_place].op == tracked_op);
-        assert (u_cmd.queue[tracked_place].arg0 == tracked_arg0);
-        assert (u_cmd.queue[tracked_place].arg1 == tracked_arg1);
-        assert (u_cmd.queue[tracked_place].arg2 == tracked_arg2);
-        assert (u_cmd.queue[tracked_place].arg3 == tracked_arg3);
+        assert (u_cmd.u_queue.queue[tracked_place].op == tracked_op);
+        assert (u_cmd.u_queue.queue[tracked_place].arg0 == tracked_arg0);
+        assert (u_cmd.u_queue.queue[tracked_place].arg1 == tracked_arg1);
+        assert (u_cmd.u_queue.queue[tracked_place].arg2 == tracked_arg2);
+        assert (u_cmd.u_queue.queue[tracked_place].arg3 == tracked_arg3);
       end
 
       // Reachable: a tracked COMMIT leaves at the end of its commit phase, a tracked command
