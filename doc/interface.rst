@@ -423,7 +423,8 @@ ignored without error, except where a write is said to clear.
    * - 0x00C
      - IRQ_ENABLE
      - RW
-     - one enable bit per event; ``irq`` is the OR of the enabled status bits
+     - one enable bit per event; ``irq`` is the OR of the enabled status bits, registered, so it
+       follows both registers one cycle later
    * - 0x010 to 0x01C
      - CMD_ARG0 to CMD_ARG3
      - RW
