@@ -8,7 +8,8 @@
 module olv_emit
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config = DefaultConfig,
+    parameter type rec_t = olv_pkg::record_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,15 +25,15 @@ module olv_emit
     // verilator lint_on UNUSEDSIGNAL
 
     // Packer
-    input  logic    in_valid,
-    output logic    in_ready,
-    input  record_t in_rec,
-    input  logic    pack_done,
+    input  logic in_valid,
+    output logic in_ready,
+    input  rec_t in_rec,
+    input  logic pack_done,
 
     // Framer
     output logic                     rec_valid,
     input  logic                     rec_ready,
-    output record_t                  rec,
+    output rec_t                     rec,
     output logic                     map_done,
     output map_status_e              map_status,
     output logic        [CountW-1:0] map_count,
@@ -65,7 +66,7 @@ module olv_emit
   logic                          drop;
 
   // Record queue
-  record_t     [ QueueDepth-1:0] queue;
+  rec_t        [ QueueDepth-1:0] queue;
   logic                          queue_wr;
   logic                          queue_rd;
   logic        [QueueCountW-1:0] queue_count;

@@ -9,7 +9,12 @@
 module olv_pk
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config = DefaultConfig,
+    parameter type tc_request_t = olv_pkg::tc_req_t,
+    parameter type tc_response_t = olv_pkg::tc_entry_t,
+    parameter type onu_request_t = olv_pkg::onu_req_t,
+    parameter type onu_response_t = olv_pkg::onu_entry_t,
+    parameter type rec_t = olv_pkg::record_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,21 +32,21 @@ module olv_pk
     input logic [Config.num_onu-1:0] fixed_open_vec,
 
     // T-CONT SRAM
-    output logic      tc_valid,
-    output tc_req_t   tc_req,
-    input  logic      tc_gnt,
-    input  logic      tc_rvalid,
+    output logic         tc_valid,
+    output tc_request_t  tc_req,
+    input  logic         tc_gnt,
+    input  logic         tc_rvalid,
     // verilator lint_off UNUSEDSIGNAL
-    input  tc_entry_t tc_rdata,
+    input  tc_response_t tc_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
     // ONU SRAM
-    output logic       onu_valid,
-    output onu_req_t   onu_req,
-    input  logic       onu_gnt,
-    input  logic       onu_rvalid,
+    output logic          onu_valid,
+    output onu_request_t  onu_req,
+    input  logic          onu_gnt,
+    input  logic          onu_rvalid,
     // verilator lint_off UNUSEDSIGNAL
-    input  onu_entry_t onu_rdata,
+    input  onu_response_t onu_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic [MaxProfiles-1:0][WordW-1:0] overhead,
@@ -64,10 +69,10 @@ module olv_pk
     output logic          [WordW-1:0] prefix,
 
     // Records to the emitter
-    output logic    rec_valid,
-    input  logic    rec_ready,
-    output record_t rec,
-    output logic    pack_done,
+    output logic rec_valid,
+    input  logic rec_ready,
+    output rec_t rec,
+    output logic pack_done,
 
     output events_t events
 );
