@@ -135,6 +135,7 @@ build_one() {
   elif ! awk -f scripts/flist.awk "$flist" > "$build/$label.f" 2> "$log"; then
     :
   elif verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique \
       --coverage-line --coverage-user --top-module tb -Mdir "$obj" -o sim \
       -f "$build/$label.f" >> "$log" 2>&1; then
     objects=$(initial_objects "$obj" | tr '\n' ' ')
@@ -170,9 +171,13 @@ run_one() {
     unit:*) ;;
     *) plusargs="+TEST=$test $plusargs" ;;
   esac
-  # Coverage runs every test from reset values. The always_comb assertions are not held off by
-  # reset, so random register contents can fire them at time 0 under Verilator.
-  plusargs=$(echo " $plusargs " | sed 's/ +random_init / /; s/^ *//; s/ *$//')
+  # A +random_init test starts from random register and memory contents drawn from its seed, as
+  # in the regression; every other test starts from zeros
+  local init=
+  if [[ " $plusargs " == *" +random_init "* ]]; then
+    plusargs=$(echo " $plusargs " | sed 's/ +random_init / /; s/^ *//; s/ *$//')
+    init=+verilator+rand+reset+2
+  fi
   id=${label}_${test}_s$seed
   log=$build/logs/$id.log
   if [ "$(cat "$build/results/build_$label" 2>/dev/null)" != PASS ]; then
@@ -180,7 +185,7 @@ run_one() {
     note="no build"
   else
     # shellcheck disable=SC2086
-    timeout "$timeout_s" "$build/$label.obj/sim" +verilator+seed+"$seed" \
+    timeout "$timeout_s" "$build/$label.obj/sim" +verilator+seed+"$seed" $init \
       +verilator+coverage+file+"$build/data/$id.dat" $plusargs > "$log" 2>&1
     local rc=$?
     if [ $rc -eq 124 ]; then
