@@ -2,13 +2,17 @@
 # Apply each planted fault of the table to a copy of the repository and run its test there
 #
 #   run.sh [ID ...]        all rows, or the rows named
+#   run.sh --check [ID ...] only check that the rows apply to the working tree, and run nothing
 #   UNITS="olv_cfg olv_pk" only rows whose file belongs to these units
 #   MUTANT_TABLE=FILE      another block's table; its waivers and proofs sit beside it
 #
 # A fault is killed when its test fails in the copy: a check, an assertion or the testbench's
-# cycle watchdog. A copy that does not build, a wall-clock time-out or a line that is gone from
-# the file is reported as such and is never a kill. Only a gone line leaves the run passing,
-# because its row is due to be dropped from the table.
+# cycle watchdog. A copy that does not build or a wall-clock time-out is reported as such and is
+# never a kill.
+#
+# Every row must apply at exactly its recorded line, which must still hold the old text, and must
+# name a test or have a proof. A row that does not is an error of the table: it is never run and
+# the run fails, naming the row, until the table is followed (follow.py) or the row redrawn.
 #
 # A row with a job in equivalent/ (ID.eqy or ID.sby) is not simulated. The job compares the
 # original sources (gold/) with the faulty copy (gate/), and the row counts as equivalent only
@@ -23,6 +27,11 @@ proofs=$(dirname "$table")/equivalent
 proof_limit=${PROOF_TIMEOUT:-3600}
 mkdir -p "$work"
 
+check_only=0
+if [ "${1:-}" = --check ]; then
+  check_only=1
+  shift
+fi
 wanted=" $* "
 units=" ${UNITS:-} "
 rows=()
@@ -38,13 +47,39 @@ while IFS=$'\t' read -r id file line kind old new test; do
   rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done < "$table"
 
+# Every row applies at its own line, and has a test or a proof
+table_errors=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new test <<< "$row"
+  problem=
+  if ! problem=$(python3 dv/mutants/apply.py --check "$file" "$line" "$old" "$new"); then
+    :
+  elif [ "$test" = - ] && ! ls "$proofs/$id".eqy "$proofs/$id".sby > /dev/null 2>&1; then
+    problem="no test and no proof"
+  else
+    continue
+  fi
+  echo "table error: $table row $id: $problem"
+  table_errors=$((table_errors + 1))
+done
+if [ $table_errors -gt 0 ]; then
+  echo "mutants: $table_errors of ${#rows[@]} rows are errors of the table; follow the table" \
+    "with dv/mutants/follow.py or redraw those rows"
+  exit 1
+fi
+if [ $check_only -eq 1 ]; then
+  echo "table: all ${#rows[@]} rows of $table apply at their recorded lines"
+  [ ${#rows[@]} -gt 0 ]
+  exit
+fi
+
 prove_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 job=$6 copy=$7 log=$8
   mkdir -p "$copy/gold"
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy/gold"
   cp -a "$copy/gold" "$copy/gate"
   if ! python3 dv/mutants/apply.py "$copy/gate/$file" "$line" "$old" "$new" > "$log" 2>&1; then
-    echo "GONE" > "$work/$id.result"
+    echo "TABLE-ERROR" > "$work/$id.result"
     return
   fi
   # The shared miter top serves every block; a block's own harnesses sit beside its table
@@ -90,7 +125,7 @@ run_row() {
   fi
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy"
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" > "$log" 2>&1; then
-    echo "GONE" > "$work/$id.result"
+    echo "TABLE-ERROR" > "$work/$id.result"
     return
   fi
   read -r kind name seed plusargs <<< "$test"
@@ -121,7 +156,6 @@ killed=0
 equivalent=0
 waived=0
 survived=0
-gone=0
 other=0
 for row in "${rows[@]}"; do
   id=${row%%$'\t'*}
@@ -135,10 +169,9 @@ for row in "${rows[@]}"; do
     EQUIVALENT) equivalent=$((equivalent + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
     WAIVED) waived=$((waived + 1)) ;;
-    GONE) gone=$((gone + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $survived survived," \
-  "$gone gone, $other not run"
+  "$other not run or not applied"
 [ ${#rows[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $other -eq 0 ]

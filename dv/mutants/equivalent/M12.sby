@@ -1,5 +1,5 @@
-# The burst queue is written only during a walk, and every walk begins with a flush that clears
-# its write pointer
+# Out of reset the burst queue's write pointer starts at one instead of zero. The queue is written
+# only during a walk, and every walk begins with a flush that clears the pointer.
 [options]
 mode prove
 

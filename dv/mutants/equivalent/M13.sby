@@ -1,5 +1,5 @@
-# The selection flag is used only during a walk, and every walk begins with a launch that clears
-# it
+# A flush or the end of a walk sets the selection flag instead of clearing it. The flag is used only
+# during a walk, and every walk begins with a launch that clears it.
 [options]
 mode prove
 
