@@ -8,7 +8,8 @@
 module olv_hint
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config       = DefaultConfig,
+    parameter type         tc_request_t = olv_pkg::tc_req_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,9 +26,9 @@ module olv_hint
     input  hint_t hint,
 
     // T-CONT SRAM
-    output logic    tc_valid,
-    output tc_req_t tc_req,
-    input  logic    tc_gnt,
+    output logic        tc_valid,
+    output tc_request_t tc_req,
+    input  logic        tc_gnt,
 
     output logic    drained,
     output events_t events
@@ -168,10 +169,10 @@ module olv_hint
 
   // Assertions
 `ifndef SYNTHESIS
-  logic    prev_waiting;
-  tc_req_t prev_req;
-  logic    prev_offered;
-  hint_t   prev_hint;
+  logic        prev_waiting;
+  tc_request_t prev_req;
+  logic        prev_offered;
+  hint_t       prev_hint;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,24 +10,28 @@
 module olv_mem
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config         = DefaultConfig,
+    parameter type         tc_request_t   = olv_pkg::tc_req_t,
+    parameter type         tc_response_t  = olv_pkg::tc_entry_t,
+    parameter type         onu_request_t  = olv_pkg::onu_req_t,
+    parameter type         onu_response_t = olv_pkg::onu_entry_t
 ) (
     input logic clk,
     input logic rst_n,
 
     // T-CONT SRAM
-    input  logic      [TcReqs-1:0] tc_valid,
-    input  tc_req_t   [TcReqs-1:0] tc_req,
-    output logic      [TcReqs-1:0] tc_gnt,
-    output logic      [TcReqs-1:0] tc_rvalid,
-    output tc_entry_t              tc_rdata,
+    input  logic         [TcReqs-1:0] tc_valid,
+    input  tc_request_t  [TcReqs-1:0] tc_req,
+    output logic         [TcReqs-1:0] tc_gnt,
+    output logic         [TcReqs-1:0] tc_rvalid,
+    output tc_response_t              tc_rdata,
 
     // ONU SRAM
-    input  logic       [OnuReqs-1:0] onu_valid,
-    input  onu_req_t   [OnuReqs-1:0] onu_req,
-    output logic       [OnuReqs-1:0] onu_gnt,
-    output logic       [OnuReqs-1:0] onu_rvalid,
-    output onu_entry_t               onu_rdata
+    input  logic          [OnuReqs-1:0] onu_valid,
+    input  onu_request_t  [OnuReqs-1:0] onu_req,
+    output logic          [OnuReqs-1:0] onu_gnt,
+    output logic          [OnuReqs-1:0] onu_rvalid,
+    output onu_response_t               onu_rdata
 );
 
   localparam int unsigned TcAddrW = (Config.num_tcont > 1) ? $clog2(Config.num_tcont) : 1;
@@ -35,12 +39,12 @@ module olv_mem
   localparam bit HasHints = (Config.build == BuildCo);
 
   // T-CONT arbitration
-  logic    [ TcReqs-1:0] tc_read;
-  logic                  tc_access;
-  logic                  tc_access_read;
-  tc_req_t               tc_sel;
-  logic    [TcLanes-1:0] tc_lane_req;
-  logic    [TcAddrW-1:0] tc_addr;
+  logic        [ TcReqs-1:0] tc_read;
+  logic                      tc_access;
+  logic                      tc_access_read;
+  tc_request_t               tc_sel;
+  logic        [TcLanes-1:0] tc_lane_req;
+  logic        [TcAddrW-1:0] tc_addr;
 
   for (genvar index = 0; index < TcReqs; index++) begin : g_tc_read
     assign tc_read[index] = (tc_req[index].lane_we == '0);
@@ -48,7 +52,7 @@ module olv_mem
 
   olv_arb #(
       .Reqs (TcReqs),
-      .req_t(tc_req_t)
+      .req_t(tc_request_t)
   ) u_tc_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -69,7 +73,7 @@ module olv_mem
   // T-CONT lanes
   olv_ram_sp #(
       .Depth(Config.num_tcont),
-      .Width($bits(tc_conf_t))
+      .Width($bits(tc_rdata.shadow))
   ) u_tc_shadow (
       .clk  (clk),
       .rst_n(rst_n),
@@ -82,7 +86,7 @@ module olv_mem
 
   olv_ram_sp #(
       .Depth(Config.num_tcont),
-      .Width($bits(tc_conf_t))
+      .Width($bits(tc_rdata.live))
   ) u_tc_live (
       .clk  (clk),
       .rst_n(rst_n),
@@ -95,7 +99,7 @@ module olv_mem
 
   olv_ram_sp #(
       .Depth(Config.num_tcont),
-      .Width($bits(tc_state_t))
+      .Width($bits(tc_rdata.state))
   ) u_tc_state (
       .clk  (clk),
       .rst_n(rst_n),
@@ -109,7 +113,7 @@ module olv_mem
   for (genvar index = 0; index < 2; index++) begin : g_tc_stat
     olv_ram_sp #(
         .Depth(Config.num_tcont),
-        .Width($bits(stat_rec_t))
+        .Width($bits(tc_rdata.stat[index]))
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),
@@ -125,7 +129,7 @@ module olv_mem
     for (genvar index = 0; index < HintSlots; index++) begin : g_lane
       olv_ram_sp #(
           .Depth(Config.num_tcont),
-          .Width($bits(hint_rec_t))
+          .Width($bits(tc_rdata.hint[index]))
       ) u_ram (
           .clk  (clk),
           .rst_n(rst_n),
@@ -141,11 +145,11 @@ module olv_mem
   end
 
   // ONU arbitration
-  logic     [ OnuReqs-1:0] onu_read;
-  logic                    onu_access;
-  logic                    onu_access_read;
-  onu_req_t                onu_sel;
-  logic     [OnuAddrW-1:0] onu_addr;
+  logic         [ OnuReqs-1:0] onu_read;
+  logic                        onu_access;
+  logic                        onu_access_read;
+  onu_request_t                onu_sel;
+  logic         [OnuAddrW-1:0] onu_addr;
 
   for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_read
     assign onu_read[index] = (onu_req[index].lane_we == '0);
@@ -153,7 +157,7 @@ module olv_mem
 
   olv_arb #(
       .Reqs (OnuReqs),
-      .req_t(onu_req_t)
+      .req_t(onu_request_t)
   ) u_onu_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -175,7 +179,7 @@ module olv_mem
   // fields it leaves alone as it read them.
   olv_ram_sp #(
       .Depth(Config.num_onu),
-      .Width($bits(onu_entry_t))
+      .Width($bits(onu_response_t))
   ) u_onu_entry (
       .clk  (clk),
       .rst_n(rst_n),

@@ -9,7 +9,8 @@
 module olv_rpt
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config       = DefaultConfig,
+    parameter type         tc_request_t = olv_pkg::tc_req_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,9 +24,9 @@ module olv_rpt
     input status_t status,
 
     // T-CONT SRAM
-    output logic    tc_valid,
-    output tc_req_t tc_req,
-    input  logic    tc_gnt,
+    output logic        tc_valid,
+    output tc_request_t tc_req,
+    input  logic        tc_gnt,
 
     output logic    drained,
     output events_t events
@@ -156,8 +157,8 @@ module olv_rpt
 
   // Assertions
 `ifndef SYNTHESIS
-  logic    prev_waiting;
-  tc_req_t prev_req;
+  logic        prev_waiting;
+  tc_request_t prev_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
