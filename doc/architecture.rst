@@ -19,8 +19,10 @@ Units
    * - ``olv_seq``
      - frame number, phase sequence, deadline and early-strobe handling
    * - ``olv_cfg``
-     - APB registers, counters and interrupt, command queue with COMMIT markers, commit and
-       initialization sweeps (``olv_cfg_cmd``), PLOAMu request table (``olv_cfg_ploam``)
+     - APB registers, counters and interrupt, and ``olv_cfg_cmd``, which holds the command queue
+       with its COMMIT markers (``olv_cfg_cmd_queue``), the command engine
+       (``olv_cfg_cmd_exec``) and the commit and initialization sweeps (``olv_cfg_commit``),
+       with the PLOAMu request table (``olv_cfg_ploam``)
    * - ``olv_mem``
      - the two SRAMs, built from ``olv_ram_sp`` wrappers one lane each, and their arbiters
    * - ``olv_rpt``
@@ -41,7 +43,10 @@ Units
    * - ``olv_hint``
      - schedule-hint port, co build only
 
-All units take the one configuration struct ``olv_config_t`` from ``olv_pkg``. Field widths are
+All units take the one configuration struct ``olv_config_t`` from ``olv_pkg``. The SRAM request
+and read-data structs and the allocation record are type parameters of every unit that carries
+them (``tc_request_t``, ``tc_response_t``, ``onu_request_t``, ``onu_response_t``, ``rec_t``),
+bound once from the package in ``olv_dba``. Field widths are
 fixed at the largest sizes, and the struct's sizes set the depths and loop bounds, so unit tests
 and proofs run the same RTL with 16 slots and 4 ONUs.
 
