@@ -7,6 +7,9 @@ module olv_sp_grant
     parameter olv_config_t Config = DefaultConfig
     // verilator lint_on UNUSEDPARAM
 ) (
+    // Clock and reset of the checks only
+    input  logic                     clk,
+    input  logic                     rst_n,
     input  sp_offer_t                offer,
     input  logic      [DeficitW-1:0] deficit,
     input  room_t                    room,
@@ -92,22 +95,33 @@ module olv_sp_grant
 
   // Assertions
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown({offer.eligible, offer.probe, grant.alloc})) begin
-      olv_sp_grant_exclusive_a : assert final (!(offer.eligible && offer.probe));
-      if (offer.eligible) begin
-        olv_sp_grant_room_a :
-        assert final (grant.data == '0 || (room.room_ok && grant.data <= room.avail));
-        olv_sp_grant_minimum_a :
-        assert final (!grant.cut || grant.data == '0 || grant.data >= min_grant);
-        olv_sp_grant_want_a : assert final (grant.data <= offer.want);
-        olv_sp_grant_whole_a : assert final (grant.cut || grant.data == offer.want);
-      end
-      if (!offer.eligible && !offer.probe) begin
-        olv_sp_grant_idle_a : assert final (grant == '0);
-      end
-    end
-  end
+  // The grant logic holds no state, so the checks are sampled on the parent's clock and held off
+  // in reset. Immediate checks would fire at time 0 on a random start, before reset is applied.
+  logic known;
+  assign known = !$isunknown({offer.eligible, offer.probe, grant.alloc});
+
+  olv_sp_grant_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) known |-> !(offer.eligible && offer.probe));
+
+  olv_sp_grant_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible |-> grant.data == '0 || (room.room_ok && grant.data <= room.avail));
+
+  olv_sp_grant_minimum_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible |-> !grant.cut || grant.data == '0 || grant.data >= min_grant);
+
+  olv_sp_grant_want_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible |-> grant.data <= offer.want);
+
+  olv_sp_grant_whole_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible |-> grant.cut || grant.data == offer.want);
+
+  olv_sp_grant_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && !offer.eligible && !offer.probe |-> grant == '0);
 `endif
 
 endmodule
