@@ -96,6 +96,7 @@ module olv_cfg
     input logic [ WordW-1:0] quantum_first,
     input logic [ SlotW-1:0] resume,
     input logic              turn_open,
+    input logic              round_unfinished,
 
     output logic irq
 );
@@ -241,7 +242,7 @@ module olv_cfg
         read_value[2]   = quiet_busy;
       end
       AddrFrame: read_value = {14'b0, last_map, frame};
-      AddrResume: read_value = ApbDataW'({turn_open, 6'b0, resume});
+      AddrResume: read_value = ApbDataW'({round_unfinished, turn_open, 6'b0, resume});
       AddrMapCycles: read_value = {map_cycle_high, map_cycle_last};
       AddrQuantum: read_value = ApbDataW'(quantum);
       AddrLiveParam: read_value = {8'b0, sched.poll_interval, sched.min_grant};

@@ -3,7 +3,8 @@
 // Divides an unsigned dividend by a divisor one quotient bit per cycle, most significant bit
 // first, with the dividend's low bits shifting out of the quotient register as quotient bits
 // shift in. The caller guarantees that the quotient fits in QuotientW bits, so the remainder
-// starts from the dividend's high bits and never reaches the divisor.
+// starts from the dividend's high bits and never reaches the divisor. A cancel drops the division
+// in progress, so that a new one can start in the next cycle.
 
 module olv_sp_div #(
     parameter int unsigned DividendW = olv_pkg::WeightSumW + 1,
@@ -13,6 +14,7 @@ module olv_sp_div #(
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 start,
+    input  logic                 cancel,
     input  logic [DividendW-1:0] dividend,
     input  logic [ DivisorW-1:0] divisor,
     output logic                 busy,
@@ -49,7 +51,9 @@ module olv_sp_div #(
       valid_q <= 1'b0;
     end else begin
       valid_q <= 1'b0;
-      if (start) begin
+      if (cancel) begin
+        busy_q <= 1'b0;
+      end else if (start) begin
         divisor_q <= divisor;
         remainder_q <= DivisorW'(dividend[DividendW-1:QuotientW]);
         shift_q <= dividend[QuotientW-1:0];
@@ -99,8 +103,14 @@ module olv_sp_div #(
   olv_sp_div_no_restart_a :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q);
 
+  olv_sp_div_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !cancel);
+
   olv_sp_div_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##(QuotientW+1) valid);
+  assert property (@(posedge clk) disable iff (!rst_n || cancel) start |-> ##(QuotientW+1) valid);
+
+  olv_sp_div_valid_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !busy_q);
 
   olv_sp_div_remainder_a :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> remainder_q < divisor_q);

@@ -10,7 +10,11 @@
 module olv_sweep
   import olv_pkg::*;
 #(
-    parameter olv_config_t Config = DefaultConfig
+    parameter olv_config_t Config         = DefaultConfig,
+    parameter type         tc_request_t   = olv_pkg::tc_req_t,
+    parameter type         tc_response_t  = olv_pkg::tc_entry_t,
+    parameter type         onu_request_t  = olv_pkg::onu_req_t,
+    parameter type         onu_response_t = olv_pkg::onu_entry_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +24,8 @@ module olv_sweep
     input logic                  phase_start,
     input logic                  abandon,
     input logic                  round_start,
-    input logic      [      1:0] round,
+    input logic                  finishing,
+    input logic                  probing,
     input logic      [WordW-1:0] quantum,
     input logic      [SlotW-1:0] first_slot,
     input logic                  turn_open,
@@ -32,22 +37,22 @@ module olv_sweep
     input logic [      WordW-1:0]            prefix,
 
     // T-CONT SRAM
-    output logic      tc_valid,
-    output tc_req_t   tc_req,
-    input  logic      tc_gnt,
-    input  logic      tc_rvalid,
+    output logic         tc_valid,
+    output tc_request_t  tc_req,
+    input  logic         tc_gnt,
+    input  logic         tc_rvalid,
     // The shadow lane and the lanes of other frames are read along and left unused
     // verilator lint_off UNUSEDSIGNAL
-    input  tc_entry_t tc_rdata,
+    input  tc_response_t tc_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
     // ONU SRAM
-    output logic       onu_valid,
-    output onu_req_t   onu_req,
-    input  logic       onu_gnt,
-    input  logic       onu_rvalid,
+    output logic          onu_valid,
+    output onu_request_t  onu_req,
+    input  logic          onu_gnt,
+    input  logic          onu_rvalid,
     // verilator lint_off UNUSEDSIGNAL
-    input  onu_entry_t onu_rdata,
+    input  onu_response_t onu_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
     // PLOAMu requests
@@ -68,6 +73,7 @@ module olv_sweep
     output logic                     resume_valid,
     output logic    [     SlotW-1:0] resume_slot,
     output logic                     resume_cut,
+    output logic                     round_stopped,
     output events_t                  events
 );
 
@@ -103,105 +109,105 @@ module olv_sweep
     logic             hint_match;
     logic [WordW-1:0] hint_words;
     logic             turn;
+    logic             passed;
   } landed_t;
 
   typedef struct packed {
-    landed_t    tc;
-    onu_entry_t onu;
-    logic       eligible;
+    landed_t       tc;
+    onu_response_t onu;
+    logic          eligible;
   } join_t;
 
   // Control
-  sweep_state_e                  sweep_state;
-  sweep_mode_e                   mode;
-  logic                          fixed_start;
-  logic                          assured_start;
-  logic                          start;
-  logic                          first_round;
-  logic                          turn_pending;
-  logic         [     SlotW-1:0] turn_slot;
-  logic         [     WordW-1:0] round_quantum;
-  logic         [    CountW-1:0] issue_left;
-  logic         [     SlotW-1:0] read_slot;
-  logic         [     SlotW-1:0] return_slot;
-  logic         [     SlotW-1:0] start_slot;
-  logic                          stop;
-  logic                          round_over;
-  logic                          drained;
-  logic         [     WordW-1:0] room_init;
-  logic         [      TagW-1:0] map_tag;
-  logic                          stat_index;
-  logic         [           1:0] hint_index;
+  sweep_state_e                   sweep_state;
+  sweep_mode_e                    mode;
+  logic                           fixed_start;
+  logic                           assured_start;
+  logic                           start;
+  logic                           first_round;
+  logic                           round_finishing;
+  logic                           turn_pending;
+  logic          [     SlotW-1:0] finish_slot;
+  logic          [     WordW-1:0] round_quantum;
+  logic          [    CountW-1:0] issue_left;
+  logic          [     SlotW-1:0] read_slot;
+  logic          [     SlotW-1:0] return_slot;
+  logic                           stop;
+  logic                           round_over;
+  logic                           drained;
+  logic          [     WordW-1:0] room_init;
+  logic          [      TagW-1:0] map_tag;
+  logic                           stat_index;
+  logic          [           1:0] hint_index;
 
   // T-CONT port
-  logic                          read_want;
-  logic                          write_want;
-  logic                          read_fire;
-  logic                          write_fire;
-  logic         [JoinCountW-1:0] tc_outstanding;
-  logic         [JoinCountW-1:0] tc_outstanding_next;
-  logic         [JoinCountW-1:0] tc_discard;
-  logic                          tc_land;
-  landed_t                       land_in;
-  tc_state_t                     demand_state;
-  logic                          rec_clear;
-  logic                          drop_unprov;
-  logic                          drop_not_report;
-  logic                          drop_late;
-  hint_rec_t                     hint_in;
-  logic         [      OnuW-1:0] fetch_head;
-  logic                          fetch_empty;
-  logic                          fetch_bypass;
-  logic         [      OnuW-1:0] land_onu;
-  logic                          fetch_full;
-  logic         [JoinCountW-1:0] fetch_count;
+  logic                           read_want;
+  logic                           write_want;
+  logic                           read_fire;
+  logic                           write_fire;
+  logic          [JoinCountW-1:0] tc_outstanding;
+  logic          [JoinCountW-1:0] tc_outstanding_next;
+  logic          [JoinCountW-1:0] tc_discard;
+  logic                           tc_land;
+  landed_t                        land_in;
+  tc_state_t                      demand_state;
+  logic                           rec_clear;
+  logic                           drop_unprov;
+  logic                           drop_not_report;
+  logic                           drop_late;
+  hint_rec_t                      hint_in;
+  logic          [      OnuW-1:0] fetch_head;
+  logic                           fetch_empty;
+  logic                           fetch_bypass;
+  logic          [      OnuW-1:0] land_onu;
+  logic                           fetch_full;
+  logic          [JoinCountW-1:0] fetch_count;
 
   // ONU port
-  logic                          onu_read_want;
-  logic                          onu_write_want;
-  logic                          onu_read_fire;
-  logic                          onu_write_fire;
-  logic         [JoinCountW-1:0] onu_outstanding;
-  logic         [JoinCountW-1:0] onu_outstanding_next;
-  logic         [JoinCountW-1:0] onu_discard;
-  logic                          onu_land;
-  landed_t                       join_head;
-  logic                          join_empty;
-  logic                          join_full;
-  logic         [JoinCountW-1:0] join_count;
-  onu_entry_t                    onu_in;
-  onu_entry_t                    onu_head;
-  onu_entry_t                    onu_join;
-  logic                          onu_ready;
-  logic                          onu_empty;
-  logic                          onu_full;
-  logic         [JoinCountW-1:0] onu_count;
-  logic                          join_pop;
+  logic                           onu_read_want;
+  logic                           onu_write_want;
+  logic                           onu_read_fire;
+  logic                           onu_write_fire;
+  logic          [JoinCountW-1:0] onu_outstanding;
+  logic          [JoinCountW-1:0] onu_outstanding_next;
+  logic          [JoinCountW-1:0] onu_discard;
+  logic                           onu_land;
+  landed_t                        join_head;
+  logic                           join_empty;
+  logic                           join_full;
+  logic          [JoinCountW-1:0] join_count;
+  onu_response_t                  onu_in;
+  onu_response_t                  onu_head;
+  onu_response_t                  onu_join;
+  logic                           onu_ready;
+  logic                           onu_empty;
+  logic                           onu_full;
+  logic          [JoinCountW-1:0] onu_count;
+  logic                           join_pop;
 
   // Join stage
-  join_t                         join_d;
-  logic                          join_valid;
-  logic         [   TcLanes-1:0] join_lanes;
-  events_t                       join_events;
-  logic                          charge_ready;
-  logic                          charge_busy;
+  join_t                          join_d;
+  logic                           join_valid;
+  logic          [   TcLanes-1:0] join_lanes;
+  events_t                        join_events;
+  logic                           charge_ready;
+  logic                           charge_busy;
 
   // Write-back
-  logic                          wr_valid;
-  logic         [     SlotW-1:0] wr_slot;
-  logic         [   TcLanes-1:0] wr_lanes;
-  tc_state_t                     wr_state;
-  logic                          link_valid;
-  logic         [      OnuW-1:0] link_onu;
-  onu_conf_t                     link_shadow;
-  onu_conf_t                     link_live;
-  onu_list_t                     link_list;
+  logic                           wr_valid;
+  logic          [     SlotW-1:0] wr_slot;
+  logic          [   TcLanes-1:0] wr_lanes;
+  tc_state_t                      wr_state;
+  logic                           link_valid;
+  logic          [      OnuW-1:0] link_onu;
+  onu_conf_t                      link_shadow;
+  onu_conf_t                      link_live;
+  onu_list_t                      link_list;
 
   // Sweep control
   assign fixed_start = phase_start && (phase == PhFixed) && !abandon;
   assign assured_start = phase_start && (phase == PhAssured) && !abandon;
   assign start = fixed_start || assured_start || (round_start && !abandon);
-  assign start_slot = round_start ? (first_slot & SlotMask) : '0;
   assign room_init = (prefix < FrameWords) ? FrameWords - prefix : '0;
   assign map_tag = pass_ctx.frame + TagW'(1);
   assign stat_index = !pass_ctx.frame[0];
@@ -209,13 +215,14 @@ module olv_sweep
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_state   <= SweepIdle;
-      mode          <= SweepFixed;
-      first_round   <= 1'b0;
-      round_quantum <= '0;
-      turn_pending  <= 1'b0;
-      turn_slot     <= '0;
-      done          <= 1'b0;
+      sweep_state     <= SweepIdle;
+      mode            <= SweepFixed;
+      first_round     <= 1'b0;
+      round_finishing <= 1'b0;
+      round_quantum   <= '0;
+      turn_pending    <= 1'b0;
+      finish_slot     <= '0;
+      done            <= 1'b0;
     end else begin
       done <= 1'b0;
       if (abandon) begin
@@ -227,11 +234,12 @@ module olv_sweep
         end else if (assured_start) begin
           mode <= SweepAssured;
         end else begin
-          mode          <= SweepSurplus;
-          first_round   <= (round == '0);
-          round_quantum <= quantum;
-          turn_pending  <= turn_open && (round == '0);
-          turn_slot     <= start_slot;
+          mode            <= SweepSurplus;
+          first_round     <= probing;
+          round_finishing <= finishing;
+          round_quantum   <= quantum;
+          turn_pending    <= turn_open && finishing;
+          finish_slot     <= first_slot & SlotMask;
         end
       end else if (sweep_state == SweepRun && drained) begin
         sweep_state <= SweepIdle;
@@ -271,8 +279,8 @@ module olv_sweep
       issue_left <= '0;
     end else if (start) begin
       issue_left  <= CountW'(NumSlots);
-      read_slot   <= start_slot;
-      return_slot <= start_slot;
+      read_slot   <= '0;
+      return_slot <= '0;
     end else begin
       if (read_fire) begin
         issue_left <= issue_left - CountW'(1);
@@ -330,10 +338,12 @@ module olv_sweep
         (hint_in.alloc_id == tc_rdata.live.alloc_id);
     land_in.hint_words = hint_in.words;
 
-    // A slot cut at the end of the last surplus pass is served its deficit alone when round 1
-    // comes back to it. A deficit below the minimum grant is left only by a commit that raised
-    // the minimum grant since the cut, and such a slot takes an ordinary turn instead.
-    land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == turn_slot) &&
+    // Every surplus sweep reads all slots from 0, so that the weight sum counts every slot. A
+    // finishing round passes over the slots below the resume pointer and serves a slot cut at
+    // the pointer its deficit alone. A deficit below the minimum grant is left only by a commit
+    // that raised the minimum grant since the cut, and such a slot takes an ordinary turn instead.
+    land_in.passed = (mode == SweepSurplus) && round_finishing && (return_slot < finish_slot);
+    land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == finish_slot) &&
         (tc_rdata.state.deficit != '0) &&
         (tc_rdata.state.deficit >= DeficitW'(sched.min_grant));
 
@@ -425,7 +435,7 @@ module olv_sweep
 
   olv_sweep_fifo #(
       .Depth (JoinDepth),
-      .data_t(onu_entry_t)
+      .data_t(onu_response_t)
   ) u_onu (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -496,6 +506,7 @@ module olv_sweep
       .in_lanes      (join_lanes),
       .in_events     (join_events),
       .in_turn       (join_d.tc.turn),
+      .in_passed     (join_d.tc.passed),
       .wr_valid      (wr_valid),
       .wr_done       (write_fire),
       .wr_slot       (wr_slot),
@@ -519,6 +530,7 @@ module olv_sweep
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
       .resume_cut    (resume_cut),
+      .round_stopped (round_stopped),
       .events        (events),
       .round_over    (round_over),
       .busy          (charge_busy)
@@ -531,13 +543,13 @@ module olv_sweep
 
   // Assertions
 `ifndef SYNTHESIS
-  logic     [CountW-1:0] slots_written;
-  logic                  write_waited;
-  tc_req_t               write_before;
-  logic                  link_waited;
-  onu_req_t              link_before;
-  logic                  ran_before;
-  logic                  done_before;
+  logic         [CountW-1:0] slots_written;
+  logic                      write_waited;
+  tc_request_t               write_before;
+  logic                      link_waited;
+  onu_request_t              link_before;
+  logic                      ran_before;
+  logic                      done_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -624,6 +636,18 @@ module olv_sweep
   olv_sweep_fixed_all_slots_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       done && mode != SweepSurplus |-> slots_written == CountW'(NumSlots));
+
+  // Every sweep starts at slot 0, and a round that reached its last slot wrote every slot
+  olv_sweep_from_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> read_slot == '0);
+
+  olv_sweep_whole_round_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && mode == SweepSurplus && !round_stopped |-> slots_written == CountW'(NumSlots));
+
+  olv_sweep_passed_finishing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_land && land_in.passed |-> round_finishing && !land_in.turn);
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module olv_sweep_charge
     input  logic      [TcLanes-1:0] in_lanes,
     input  events_t                 in_events,
     input  logic                    in_turn,
+    input  logic                    in_passed,
 
     // Write-back
     output logic                    wr_valid,
@@ -75,6 +76,7 @@ module olv_sweep_charge
     output logic                         resume_valid,
     output logic    [         SlotW-1:0] resume_slot,
     output logic                         resume_cut,
+    output logic                         round_stopped,
     output events_t                      events,
     output logic                         round_over,
     output logic                         busy
@@ -94,6 +96,7 @@ module olv_sweep_charge
     onu_conf_t          onu_live;
     onu_list_t          list;
     logic               eligible;
+    logic               passed;
     logic               first;
     logic [ExtrasW-1:0] extras_open;
     logic [ExtrasW-1:0] extras_closed;
@@ -142,6 +145,7 @@ module olv_sweep_charge
   logic                            offer_take;
   logic                            offer_skip;
   logic                            round_cut;
+  logic                            round_last;
   logic          [ WeightSumW-1:0] weight_total;
   tc_state_t                       fixed_state;
   logic          [      WordW-1:0] fixed_words;
@@ -262,6 +266,7 @@ module olv_sweep_charge
     offer_d.onu_live   = in_onu_live;
     offer_d.list       = in_list;
     offer_d.eligible   = in_eligible;
+    offer_d.passed     = in_passed;
     offer_d.lanes      = in_lanes;
     offer_d.events     = in_events;
     case (mode)
@@ -281,7 +286,7 @@ module olv_sweep_charge
       end
       default: begin
         offer_d.state = in_state;
-        surplus_d     = stage_offer;
+        surplus_d     = in_passed ? '0 : stage_offer;
       end
     endcase
     offer_d.first = !offer_d.state.alloc;
@@ -377,6 +382,8 @@ module olv_sweep_charge
   olv_sp_grant #(
       .Config(Config)
   ) u_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .offer    (surplus_q),
       .deficit  (offer_q.state.deficit),
       .room     (charge_q.room),
@@ -435,6 +442,12 @@ module olv_sweep_charge
     post_d.again      = surplus_grant.again;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
+    end
+
+    // A slot passed over keeps its deficit and still counts towards the next weight sum
+    if (offer_q.passed) begin
+      post_d.state.deficit = offer_q.state.deficit;
+      post_d.again = offer_q.eligible && surplus_eligible(offer_q.conf, offer_q.state);
     end
 
     // The first T-CONT of a burst points at itself to mark the tail
@@ -603,6 +616,20 @@ module olv_sweep_charge
     end
   end
 
+  // A round reaches its last slot unless the room stops it first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_last <= 1'b0;
+    end else if (start || abandon) begin
+      round_last <= 1'b0;
+    end else if (fire && (mode == SweepSurplus) && (offer_q.slot == SlotMask) &&
+                 !surplus_grant.cut) begin
+      round_last <= 1'b1;
+    end
+  end
+
+  assign round_stopped = round_cut || !round_last;
+
   // A cut round reports no weight, so that no further round runs
   assign weight_sum = round_cut ? '0 : weight_total;
 
@@ -680,6 +707,15 @@ module olv_sweep_charge
   olv_sweep_charge_cut_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && mode == SweepSurplus && surplus_grant.cut |-> !round_cut);
+
+  olv_sweep_charge_passed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && offer_q.passed |-> mode == SweepSurplus && !alloc && !surplus_grant.cut
+          && post_d.state.deficit == offer_q.state.deficit);
+
+  olv_sweep_charge_probe_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && surplus_q.probe |-> first_round && !offer_q.passed);
 
   olv_sweep_charge_skip_surplus_a :
   assert property (@(posedge clk) disable iff (!rst_n)

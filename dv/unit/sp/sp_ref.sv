@@ -27,7 +27,8 @@ package sp_ref;
   } slot_t;
 
   // One visited slot: x = words, D = demand, M = maximum, w = weight, R = room, G = min_grant.
-  // The open turn is set for the first slot of round 1 when the last pass was cut at that slot.
+  // The open turn is set for the slot at the resume pointer in a finishing round when the round
+  // it finishes was cut at that slot.
   function automatic visit_t visit(input slot_t slot, input int unsigned quantum,
                                    input int unsigned min_grant, input int unsigned poll_interval,
                                    input bit first_round, input bit open_turn,
@@ -66,9 +67,9 @@ package sp_ref;
       return result;
     end
 
-    // DRR want, from the deficit alone on an open turn that is still owed words
+    // DRR want, from the deficit alone on an open turn that is still owed at least G
     result.drr = 1;
-    if (open_turn && slot.deficit > 0) begin
+    if (open_turn && slot.deficit > 0 && slot.deficit >= min_grant) begin
       allowance = slot.deficit;
     end else begin
       allowance = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
@@ -104,14 +105,54 @@ package sp_ref;
     return result;
   endfunction
 
-  // Round quantum: G when W = 0, otherwise the larger of ceil(F / W) and G
+  // Round quantum, sized from the room R and weight sum W at the start of the round: G when
+  // W = 0, otherwise the larger of ceil(R / W) and G
   function automatic int unsigned round_quantum(
-      input int unsigned frame_words, input int unsigned weight_sum, input int unsigned min_grant);
+      input int unsigned room, input int unsigned weight_sum, input int unsigned min_grant);
     longint unsigned share;
     if (weight_sum == 0) return min_grant;
-    share = longint'(frame_words) / longint'(weight_sum);
-    if (share * weight_sum < frame_words) share++;
+    share = longint'(room) / longint'(weight_sum);
+    if (share * weight_sum < room) share++;
     return (share > min_grant) ? int'(share) : min_grant;
+  endfunction
+
+  // Max-min fair split of a total among slots with weights and caps (water filling): every slot
+  // gets its weight times one level, or its cap when that is lower
+  function automatic void fair_split(input int unsigned weight[], input int unsigned cap[],
+                                     input longint unsigned total, output real share[]);
+    bit capped[];
+    real level;
+    real left;
+    real weight_left;
+    bit changed;
+
+    share  = new[weight.size()];
+    capped = new[weight.size()];
+    foreach (share[index]) begin
+      share[index]  = 0.0;
+      capped[index] = weight[index] == 0 || cap[index] == 0;
+    end
+    do begin
+      left = real'(total);
+      weight_left = 0.0;
+      foreach (weight[index]) begin
+        if (capped[index]) left -= (weight[index] == 0) ? 0.0 : real'(cap[index]);
+        else weight_left += real'(weight[index]);
+      end
+      level   = (weight_left > 0.0) ? left / weight_left : 0.0;
+      changed = 0;
+      foreach (weight[index]) begin
+        if (!capped[index] && real'(weight[index]) * level > real'(cap[index])) begin
+          capped[index] = 1;
+          changed = 1;
+        end
+      end
+    end while (changed);
+    foreach (share[index]) begin
+      if (weight[index] == 0) share[index] = 0.0;
+      else if (capped[index]) share[index] = real'(cap[index]);
+      else share[index] = real'(weight[index]) * level;
+    end
   endfunction
 
 endpackage

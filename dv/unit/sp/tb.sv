@@ -36,13 +36,21 @@ module tb;
     PopOverload,
     PopPlain,
     PopSpread,
-    PopLadder
+    PopLadder,
+    PopCapped
   } population_e;
 
-  localparam int unsigned NumPopulations = 6;
+  localparam int unsigned NumPopulations = 7;
+  localparam int unsigned WatchdogCycles = 5_000_000;
+  localparam int unsigned SizePasses = 4000;
+  localparam int unsigned SizeLatencyMax = WordW + 3;
+  localparam int unsigned WeightSumMax = (1 << WeightSumW) - 1;
   localparam int unsigned LadderSlots = 8;
 
+  logic                       clk;
+  logic                       rst_n;
   int unsigned                errors;
+  int unsigned                checks;
   string                      test_name;
 
   // Per-slot steps
@@ -73,6 +81,8 @@ module tb;
   olv_sp_grant #(
       .Config(TbConfig)
   ) u_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .offer    (a_offer),
       .deficit  (a_deficit),
       .room     (a_room),
@@ -201,8 +211,9 @@ module tb;
       a_deficit = a_state.deficit;
     end
 
-    // The sweep serves an open turn that is owed words by passing a quantum of 0
-    a_quantum = (open_turn && a_state.deficit != '0) ? '0 : WordW'(drr_quantum);
+    // The sweep serves an open turn that is owed at least G by passing a quantum of 0
+    a_quantum = (open_turn && a_state.deficit != '0 && a_state.deficit >= minimum) ?
+        '0 : WordW'(drr_quantum);
 
     // Lean towards idle monitor-sourced slots, which the rest rarely makes
     if ($urandom_range(7) == 0) begin
@@ -234,6 +245,7 @@ module tb;
     expect_visit = visit(slot, drr_quantum, minimum, a_sched.poll_interval, a_first, open_turn,
                          room_words, extras);
 
+    checks++;
     if (a_offer.probe !== expect_visit.probe || a_offer.eligible !== expect_visit.drr ||
         a_grant.alloc !== expect_visit.alloc || a_grant.data !== WordW'(expect_visit.data) ||
         a_grant.deficit !== DeficitW'(expect_visit.deficit) ||
@@ -266,10 +278,11 @@ module tb;
         hits["drr cut below minimum"]++;
       if (expect_visit.cut && room_words < extras) hits["drr cut by extras"]++;
       if (expect_visit.joins) hits["drr joins"]++;
-      if (open_turn && slot.deficit > 0) begin
+      if (open_turn && slot.deficit > 0 && slot.deficit >= minimum) begin
         hits["open turn"]++;
         if (expect_visit.cut) hits["open turn cut"]++;
       end
+      if (open_turn && slot.deficit > 0 && slot.deficit < minimum) hits["open turn below G"]++;
       if (open_turn && slot.deficit == 0) hits["open turn without deficit"]++;
     end
     if (!expect_visit.probe && !expect_visit.drr) hits["idle"]++;
@@ -292,6 +305,7 @@ module tb;
         "open turn",
         "open turn cut",
         "open turn without deficit",
+        "open turn below G",
         "idle"
     };
     for (int unsigned index = 0; index < ArithCases; index++) begin
@@ -308,8 +322,6 @@ module tb;
 
   // Round control
 
-  logic                    clk;
-  logic                    rst_n;
   phase_e                  phase;
   logic                    phase_start;
   logic                    abandon;
@@ -317,15 +329,18 @@ module tb;
   logic                    sweep_done;
   logic   [     WordW-1:0] room;
   logic   [WeightSumW-1:0] weight_sum;
+  logic                    round_stopped;
   logic                    shortfall;
   logic                    resume_valid;
   logic   [     SlotW-1:0] resume_slot;
   logic                    resume_cut;
   logic                    round_start;
-  logic   [           1:0] round;
+  logic                    finishing;
+  logic                    probing;
   logic   [     WordW-1:0] quantum;
   logic   [     SlotW-1:0] first_slot;
   logic                    turn_open;
+  logic                    unfinished;
   logic                    done;
   logic                    quantum_valid;
   logic   [     WordW-1:0] quantum_first;
@@ -342,15 +357,18 @@ module tb;
       .sweep_done   (sweep_done),
       .room         (room),
       .weight_sum   (weight_sum),
+      .round_stopped(round_stopped),
       .shortfall    (shortfall),
       .resume_valid (resume_valid),
       .resume_slot  (resume_slot),
       .resume_cut   (resume_cut),
       .round_start  (round_start),
-      .round        (round),
+      .finishing    (finishing),
+      .probing      (probing),
       .quantum      (quantum),
       .first_slot   (first_slot),
       .turn_open    (turn_open),
+      .unfinished   (unfinished),
       .done         (done),
       .quantum_valid(quantum_valid),
       .quantum_first(quantum_first)
@@ -359,6 +377,16 @@ module tb;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
   end
 
   // Per-slot steps as the sweep uses them
@@ -386,6 +414,8 @@ module tb;
   olv_sp_grant #(
       .Config(TbConfig)
   ) u_sweep_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .offer    (s_offer),
       .deficit  (s_state.deficit),
       .room     (s_room),
@@ -394,24 +424,25 @@ module tb;
   );
 
   // Population and per-slot state of the behavioural sweep
-  bit          tc_valid           [   NumTcont];
-  bit          tc_monitor         [   NumTcont];
-  bit          tc_report          [   NumTcont];
-  int unsigned tc_onu             [   NumTcont];
-  int unsigned tc_weight          [   NumTcont];
-  int unsigned tc_max             [   NumTcont];
-  int unsigned tc_demand          [   NumTcont];
-  int unsigned tc_deficit         [   NumTcont];
-  int unsigned tc_poll_age        [   NumTcont];
-  int unsigned tc_words           [   NumTcont];
-  bit          tc_allocated       [   NumTcont];
-  int unsigned tc_surplus         [   NumTcont];
-  bit          tc_competes        [   NumTcont];
-  int unsigned tc_rank            [   NumTcont];
-  bit          onu_active         [     NumOnu];
-  int unsigned onu_overhead       [     NumOnu];
-  bit          onu_ploam          [     NumOnu];
-  bit          onu_open           [     NumOnu];
+  bit          tc_valid              [   NumTcont];
+  bit          tc_monitor            [   NumTcont];
+  bit          tc_report             [   NumTcont];
+  int unsigned tc_onu                [   NumTcont];
+  int unsigned tc_weight             [   NumTcont];
+  int unsigned tc_max                [   NumTcont];
+  int unsigned tc_demand             [   NumTcont];
+  int unsigned tc_deficit            [   NumTcont];
+  int unsigned tc_poll_age           [   NumTcont];
+  int unsigned tc_words              [   NumTcont];
+  bit          tc_allocated          [   NumTcont];
+  int unsigned tc_surplus            [   NumTcont];
+  bit          tc_competes           [   NumTcont];
+  int unsigned tc_room_left          [   NumTcont];
+  int unsigned tc_rank               [   NumTcont];
+  bit          onu_active            [     NumOnu];
+  int unsigned onu_overhead          [     NumOnu];
+  bit          onu_ploam             [     NumOnu];
+  bit          onu_open              [     NumOnu];
 
   population_e population;
   int unsigned min_grant;
@@ -421,6 +452,9 @@ module tb;
   int unsigned model_pointer;
   bit          model_turn_open;
   bit          round_turn_open;
+  bit          model_unfinished;
+  int unsigned model_saved_quantum;
+  int unsigned launch_quantum;
   bit          model_shortfall;
 
   // Events seen since the last clear
@@ -428,15 +462,16 @@ module tb;
   int unsigned seen_done;
   int unsigned seen_quantum;
   int unsigned seen_quantum_first;
-  int unsigned seen_round;
+  bit          seen_finishing;
+  bit          seen_probing;
   int unsigned seen_quantum_value;
   int unsigned pass_ticks;
   int unsigned abandon_tick;
   bit          aborted;
   bit          pass_active;
 
-  int unsigned quantum_log        [          $];
-  int unsigned round_hist         [MaxRounds+1];
+  int unsigned quantum_log           [          $];
+  int unsigned round_hist            [MaxRounds+1];
   int unsigned skipped_passes;
   int unsigned roomless_passes;
   int unsigned aborted_passes;
@@ -446,6 +481,17 @@ module tb;
   int unsigned sweep_visits;
   int unsigned open_turns;
   int unsigned open_served;
+  int unsigned later_quantum_moves;
+  int unsigned size_latency_worst;
+  int unsigned size_latency_zero;
+  int unsigned later_rounds          [  MaxRounds];
+  int unsigned finishing_rounds;
+  int unsigned finishing_turns;
+  int unsigned finishing_only;
+  int unsigned fresh_after_finishing;
+  int unsigned passed_visits;
+  int unsigned stopped_at_room;
+  int unsigned abandoned_unfinished;
 
   // One cycle: inputs were set before the edge, outputs are looked at after it
   task automatic tick();
@@ -454,13 +500,19 @@ module tb;
     pass_ticks++;
     if (round_start) begin
       seen_round_start++;
-      seen_round = round;
+      seen_finishing = finishing;
+      seen_probing = probing;
       seen_quantum_value = quantum;
     end
     if (done) seen_done++;
     if (quantum_valid) begin
       seen_quantum++;
       seen_quantum_first = quantum_first;
+    end
+    checks += 3;
+    if (unfinished !== model_unfinished) begin
+      errors++;
+      $error("unfinished flag %b, expected %b", unfinished, model_unfinished);
     end
     if (first_slot !== SlotW'(model_pointer)) begin
       errors++;
@@ -481,10 +533,13 @@ module tb;
       aborted = 1;
     end
 
-    // An abandon raised now also withdraws the round start, which then closes no turn
+    // An abandon raised now also withdraws the round start, which then closes no turn. A round
+    // is unfinished from its start until its sweep reports that it reached the last slot.
     if (launch && !abandon) begin
       round_turn_open = model_turn_open;
       model_turn_open = 0;
+      model_unfinished = 1;
+      model_saved_quantum = launch_quantum;
     end
   endtask
 
@@ -516,11 +571,12 @@ module tb;
     s_state.poll_age = PollW'(view.poll_age);
     s_state.deficit = DeficitW'(view.deficit);
     s_first = first_round;
-    s_quantum = (open_turn && view.deficit > 0) ? '0 : quantum;
+    s_quantum = (open_turn && view.deficit > 0 && view.deficit >= min_grant) ? '0 : quantum;
     s_room.room_ok = model_room >= extras;
     s_room.avail = s_room.room_ok ? WordW'(model_room - extras) : '0;
     #1;
     sweep_visits++;
+    checks++;
     if (s_offer.probe !== result.probe || s_offer.eligible !== result.drr ||
         s_grant.alloc !== result.alloc || s_grant.data !== WordW'(result.data) ||
         s_grant.deficit !== DeficitW'(result.deficit) || s_grant.again !== result.joins ||
@@ -547,7 +603,7 @@ module tb;
   endfunction
 
   // The ladder meets one tier per round. With weight sums of 64, 16, 4 and 1, the T-CONTs that
-  // go on past a round take about a quarter of the frame in it, so four rounds fit without a cut.
+  // go on past a round take about a quarter of the room in it, so four rounds fit without a cut.
   function automatic int unsigned ladder_round(input int unsigned rank);
     return (rank < 4) ? 1 : (rank < 6) ? 2 : (rank < 7) ? 3 : (rank < LadderSlots) ? 4 : 0;
   endfunction
@@ -564,24 +620,51 @@ module tb;
     endcase
   endfunction
 
-  // Demand of a ladder slot: its allowances of the rounds before its own, and a little more
-  function automatic int unsigned ladder_demand(input int unsigned rank);
+  // Demands of the ladder: a slot takes its whole allowance in every round before its own and a
+  // little more in its own. Every ladder slot is report-sourced and allocated in round 1, so the
+  // room of each round, and from it the quantum, follows from the demands of the rounds before.
+  function automatic void ladder_demands();
+    int unsigned tail_words[NumTcont];
+    bit onu_used[NumOnu];
+    int unsigned room_left;
     int unsigned tier_weight;
-    int unsigned demand;
-    int unsigned last;
-    last = ladder_round(rank);
-    if (last == 0) return 0;
-    demand = $urandom_range(1, 20);
-    // Every round of a pass uses the quantum of round 1, sized from the whole population
-    tier_weight = 0;
-    for (int unsigned other = 0; other < LadderSlots; other++) begin
-      if (ladder_round(other) >= 1) tier_weight += ladder_weight(other);
+    int unsigned spent;
+    int unsigned quantum_of_round;
+
+    // Overheads and DBRu, all charged in round 1
+    spent = 0;
+    foreach (onu_used[onu]) onu_used[onu] = 0;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      tail_words[slot] = $urandom_range(1, 20);
+      tc_demand[slot]  = 0;
+      if (ladder_round(tc_rank[slot]) == 0) continue;
+      spent += DbruWords;
+      if (!onu_used[tc_onu[slot]]) spent += onu_overhead[tc_onu[slot]];
+      onu_used[tc_onu[slot]] = 1;
     end
-    for (int unsigned round_index = 1; round_index < last; round_index++) begin
-      demand += ladder_weight(rank) * round_quantum(FrameWords, tier_weight, min_grant);
+
+    room_left = model_room;
+    for (int unsigned round_index = 1; round_index <= 4; round_index++) begin
+      tier_weight = 0;
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        if (ladder_round(tc_rank[slot]) >= round_index) tier_weight += tc_weight[slot];
+      end
+      quantum_of_round = round_quantum(room_left, tier_weight, min_grant);
+      for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+        if (ladder_round(tc_rank[slot]) == round_index) begin
+          tc_demand[slot] += tail_words[slot];
+          spent += tail_words[slot];
+        end else if (ladder_round(tc_rank[slot]) > round_index) begin
+          tc_demand[slot] += tc_weight[slot] * quantum_of_round;
+          spent += tc_weight[slot] * quantum_of_round;
+        end
+      end
+      room_left -= spent;
+      spent = 0;
     end
-    if (last == 4 && $urandom_range(3) == 0) demand = WordMax;
-    return demand;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      if (ladder_round(tc_rank[slot]) == 4 && $urandom_range(3) == 0) tc_demand[slot] = WordMax;
+    end
   endfunction
 
   function automatic void new_population(input population_e kind);
@@ -593,21 +676,30 @@ module tb;
     end
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_valid[slot] = (kind == PopMixed) ? $urandom_range(7) != 0 : 1;
-      tc_onu[slot] = $urandom_range(NumOnu - 1);
-      tc_monitor[slot] = (kind == PopProbe) ?
-          $urandom_range(1) != 0 : (kind == PopPlain) ? 1 : $urandom_range(2) == 0;
+      tc_onu[slot]   = $urandom_range(NumOnu - 1);
+      case (kind)
+        PopProbe:  tc_monitor[slot] = $urandom_range(1) != 0;
+        PopPlain:  tc_monitor[slot] = 1;
+        PopLadder: tc_monitor[slot] = 0;
+        default:   tc_monitor[slot] = $urandom_range(2) == 0;
+      endcase
       tc_report[slot] = !tc_monitor[slot];
       case (kind)
         PopMixed:  tc_weight[slot] = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 255);
         PopProbe:  tc_weight[slot] = $urandom_range(0, 3);
         PopSpread: tc_weight[slot] = $urandom_range(1, 4);
         PopLadder: tc_weight[slot] = 0;
+        PopCapped: tc_weight[slot] = $urandom_range(1, 3);
         default:   tc_weight[slot] = $urandom_range(1, 8);
       endcase
-      tc_max[slot] = (kind == PopMixed || kind == PopProbe) ? pick_word(600) : WordMax;
-      tc_deficit[slot] = 0;
+      case (kind)
+        PopMixed, PopProbe: tc_max[slot] = pick_word(600);
+        PopCapped: tc_max[slot] = (slot % 4 == 0) ? WordMax : $urandom_range(20, 120);
+        default: tc_max[slot] = WordMax;
+      endcase
+      tc_deficit[slot]  = 0;
       tc_poll_age[slot] = slot % 8;
-      tc_surplus[slot] = 0;
+      tc_surplus[slot]  = 0;
     end
     min_grant = (kind == PopMixed) ? $urandom_range(1, 200) :
         (kind == PopSpread || kind == PopLadder) ? $urandom_range(1, 8) : 16;
@@ -660,7 +752,7 @@ module tb;
             0 : ($urandom_range(1) != 0) ? pick_word(300) : $urandom_range(3000);
         PopProbe: tc_demand[slot] = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 400);
         PopSpread: tc_demand[slot] = (tc_rank[slot] + 1) * step;
-        PopLadder: tc_demand[slot] = ladder_demand(tc_rank[slot]);
+        PopLadder: tc_demand[slot] = 0;
         default: tc_demand[slot] = WordMax;
       endcase
       if (!eligible(slot)) begin
@@ -676,21 +768,29 @@ module tb;
       end
     end
 
+    if (population == PopLadder) ladder_demands();
+
     model_weight = 0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_competes[slot] = eligible(slot) && tc_weight[slot] > 0 &&
           tc_demand[slot] > tc_words[slot] && tc_max[slot] > tc_words[slot];
-      if (tc_competes[slot]) model_weight += tc_weight[slot];
+      tc_room_left[slot] = 0;
+      if (tc_competes[slot]) begin
+        model_weight += tc_weight[slot];
+        tc_room_left[slot] =
+            ((tc_demand[slot] < tc_max[slot]) ? tc_demand[slot] : tc_max[slot]) - tc_words[slot];
+      end
     end
     pass_weight = model_weight;
   endfunction
 
   // One surplus round over the population, at one or two cycles per slot. Every visit is also
   // put to a second copy of the per-slot steps, and the model moves on with the reference result.
-  task automatic sweep_round(input int unsigned round_quantum, input bit first_round,
-                             output bit cut);
+  // A finishing round passes over the slots below the resume pointer, which still count towards
+  // the weight sum of the next round.
+  task automatic sweep_round(input int unsigned round_quantum, input bit probe_round,
+                             input bit finish_round, output bit cut, output bit stopped);
     int unsigned start;
-    int unsigned slot;
     int unsigned extras;
     int unsigned next_weight;
     bit open_turn;
@@ -698,12 +798,28 @@ module tb;
     visit_t result;
 
     cut = 0;
-    start = first_slot;
+    stopped = 0;
+    start = finish_round ? model_pointer : 0;
     next_weight = 0;
     weight_sum = '0;
-    for (int unsigned step = 0; step < NumTcont; step++) begin
-      if (model_room == 0 || aborted) break;
-      slot = (start + step) % NumTcont;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      if (aborted) break;
+      if (model_room == 0) begin
+        stopped = 1;
+        stopped_at_room++;
+        break;
+      end
+
+      if (slot < start) begin
+        passed_visits++;
+        if (eligible(
+                slot
+            ) && tc_weight[slot] > 0 && tc_demand[slot] > tc_words[slot] &&
+                tc_max[slot] > tc_words[slot])
+          next_weight += tc_weight[slot];
+        continue;
+      end
+
       extras = extras_of(slot);
       view.eligible = eligible(slot);
       view.monitor = tc_monitor[slot];
@@ -715,23 +831,26 @@ module tb;
       view.poll_age = tc_poll_age[slot];
       view.deficit = tc_deficit[slot];
 
-      // Only the first visit of round 1 can find the turn that the last cut left open
-      open_turn = first_round && step == 0 && round_turn_open;
+      // Only the slot at the resume pointer in a finishing round can find its turn open
+      open_turn = finish_round && slot == start && round_turn_open;
       if (open_turn) begin
         open_turns++;
-        if (view.deficit > 0) open_served++;
+        if (view.deficit > 0 && view.deficit >= min_grant) begin
+          open_served++;
+          finishing_turns++;
+        end
       end
       result = visit(
           view,
           round_quantum,
           min_grant,
           sched.poll_interval,
-          first_round,
+          probe_round,
           open_turn,
           model_room,
           extras
       );
-      check_visit(slot, view, first_round, open_turn, extras, result);
+      check_visit(slot, view, probe_round, open_turn, extras, result);
 
       if (result.alloc) begin
         charge(slot, result.data);
@@ -755,7 +874,10 @@ module tb;
       room = WordW'(model_room);
       weight_sum = cut ? '0 : WeightSumW'(next_weight);
       repeat ($urandom_range(1, 2)) tick();
-      if (cut) break;
+      if (cut) begin
+        stopped = 1;
+        break;
+      end
     end
     model_weight = next_weight;
   endtask
@@ -771,14 +893,20 @@ module tb;
   endtask
 
   task automatic surplus_pass(input bit may_abandon, output int unsigned first_quantum,
-                              output bit ran_out);
+                              output int unsigned largest_quantum, output bit ran_out);
     int unsigned rounds;
     int unsigned expect_quantum;
+    bit pass_unfinished;
+    bit finish_round;
+    bit probe_round;
+    bit fresh_seen;
     bit more;
     bit cut;
+    bit stopped;
 
     new_frame();
     first_quantum = 0;
+    largest_quantum = 0;
     ran_out = 0;
     pass_ticks = 0;
     aborted = 0;
@@ -786,7 +914,10 @@ module tb;
     seen_round_start = 0;
     seen_done = 0;
     seen_quantum = 0;
+    pass_unfinished = model_unfinished;
 
+    // A finishing round starts straight from the pass start, with no sizing
+    launch_quantum = model_saved_quantum;
     room = WordW'(model_room);
     weight_sum = WeightSumW'(model_weight);
     shortfall = model_shortfall;
@@ -796,10 +927,12 @@ module tb;
     tick();
 
     rounds = 0;
+    fresh_seen = 0;
     if (model_shortfall || model_room == 0) begin
       skipped_passes++;
       if (model_room == 0) roomless_passes++;
       wait_for(seen_done, 1, 3, "done of a skipped pass");
+      checks++;
       if (seen_quantum != 1 || seen_quantum_first != 0) begin
         errors++;
         $error("skipped pass reported %0d quanta, last %0d", seen_quantum, seen_quantum_first);
@@ -807,39 +940,67 @@ module tb;
     end else begin
       more = 1;
       while (more && !aborted) begin
-        expect_quantum = (rounds == 0) ? round_quantum(FrameWords, model_weight, min_grant) :
-            first_quantum;
+        // A finishing round keeps its quantum, and every fresh round is sized from the room and
+        // weight sum driven at its start
+        finish_round = rounds == 0 && pass_unfinished;
+        probe_round = !finish_round && !fresh_seen;
+        expect_quantum = finish_round ? model_saved_quantum :
+            round_quantum(model_room, model_weight, min_grant);
+        launch_quantum = expect_quantum;
+        if (expect_quantum > largest_quantum) largest_quantum = expect_quantum;
+        if (!finish_round && fresh_seen && expect_quantum != first_quantum) later_quantum_moves++;
+        if (rounds > 0) later_rounds[rounds]++;
+        if (finish_round) finishing_rounds++;
+        if (!finish_round && pass_unfinished && !fresh_seen) fresh_after_finishing++;
         wait_for(seen_round_start, rounds + 1, StartTimeout, "round start");
         if (aborted) break;
-        if (seen_round != rounds || seen_quantum_value != expect_quantum) begin
+        checks++;
+        if (seen_finishing != finish_round || seen_probing != probe_round ||
+            seen_quantum_value != expect_quantum) begin
           errors++;
-          $error("round %0d started as round %0d with quantum %0d, expected %0d (W %0d)", rounds,
-                 seen_round, seen_quantum_value, expect_quantum, model_weight);
+          $error(
+              "round %0d started %s %b %s %b with quantum %0d, expected %b %b %0d (R %0d W %0d)",
+              rounds + 1, "finishing", seen_finishing, "probing", seen_probing, seen_quantum_value,
+              finish_round, probe_round, expect_quantum, model_room, model_weight);
         end
-        if (rounds == 0) begin
+        if (probe_round) begin
           first_quantum = expect_quantum;
           quantum_log.push_back(expect_quantum);
-          wait_for(seen_quantum, 1, 2, "round-1 quantum report");
+          wait_for(seen_quantum, 1, 2, "first fresh quantum report");
+          checks++;
           if (seen_quantum_first != expect_quantum) begin
             errors++;
-            $error("round-1 quantum reported as %0d, expected %0d", seen_quantum_first,
+            $error("first fresh quantum reported as %0d, expected %0d", seen_quantum_first,
                    expect_quantum);
           end
         end
-        sweep_round(expect_quantum, rounds == 0, cut);
+        if (!finish_round) fresh_seen = 1;
+        sweep_round(expect_quantum, probe_round, finish_round, cut, stopped);
         if (aborted) break;
         rounds++;
         repeat ($urandom_range(3)) tick();
+        if (aborted) break;
         room = WordW'(model_room);
         weight_sum = cut ? '0 : WeightSumW'(model_weight);
+        round_stopped = stopped;
+        model_unfinished = stopped;
         sweep_done = 1'b1;
         tick();
         ran_out = cut || model_room == 0;
-        more = !ran_out && rounds < MaxRounds && model_weight > 0;
+        more = !stopped && model_room > 0 && rounds < MaxRounds && model_weight > 0;
       end
       if (!aborted && cut) cut_passes++;
       if (!aborted && !cut && model_room == 0) drained_passes++;
       if (!aborted) wait_for(seen_done, 1, 3, "done");
+      if (!aborted && !fresh_seen) begin
+        finishing_only++;
+        checks++;
+        if (seen_quantum != 1 || seen_quantum_first != 0) begin
+          errors++;
+          $error("pass of a finishing round alone reported %0d quanta, last %0d", seen_quantum,
+                 seen_quantum_first);
+        end
+      end
     end
 
     // Nothing more once the pass has ended, or been abandoned
@@ -848,18 +1009,320 @@ module tb;
     repeat (aborted ? StartTimeout : 2) tick();
     if (aborted) begin
       aborted_passes++;
+      if (model_unfinished) abandoned_unfinished++;
+      checks++;
       if (seen_done != 0) begin
         errors++;
         $error("done after abandon");
       end
     end else begin
       round_hist[rounds]++;
+      checks++;
       if (seen_done != 1 || seen_round_start != rounds || seen_quantum != 1) begin
         errors++;
         $error("pass: %0d done, %0d round starts for %0d rounds, %0d quantum reports", seen_done,
                seen_round_start, rounds, seen_quantum);
       end
     end
+  endtask
+
+  // Round sizing on its own. The room and weight sum of every round are driven at its start, and
+  // moved to other values while it is sized, which the latched copies must hide.
+  function automatic int unsigned pick_room();
+    case ($urandom_range(
+        7
+    ))
+      0: return 1;
+      1: return 2;
+      2: return WordMax;
+      3: return WordMax - $urandom_range(1, 3);
+      4: return $urandom_range(1, 64);
+      default: return $urandom_range(1, WordMax);
+    endcase
+  endfunction
+
+  function automatic int unsigned pick_weight(input int unsigned room_words, input bit first);
+    case ($urandom_range(
+        9
+    ))
+      0: return first ? 0 : 1;
+      1: return 1;
+      2: return WeightSumMax;
+      3: return WeightSumMax - $urandom_range(1, 3);
+      4: return room_words;
+      5: return room_words + 1;
+      6: return (room_words > 1) ? room_words - 1 : 1;
+      7: return $urandom_range(1, 300);
+      default: return $urandom_range(1, WeightSumMax);
+    endcase
+  endfunction
+
+  function automatic int unsigned pick_min_grant();
+    case ($urandom_range(
+        5
+    ))
+      0: return 1;
+      1: return WordMax;
+      2: return $urandom_range(1, 64);
+      3: return $urandom_range(1000, 20000);
+      default: return $urandom_range(1, WordMax);
+    endcase
+  endfunction
+
+  // Wait for a fresh round start and check its kind and quantum against the reference
+  task automatic size_round(input int unsigned round_index, input bit probe,
+                            input int unsigned room_words, input int unsigned weight,
+                            input int unsigned abandon_at, inout int unsigned hits[string]);
+    int unsigned expect_quantum;
+    int unsigned latency;
+    int unsigned starts;
+    longint unsigned share;
+
+    expect_quantum = round_quantum(room_words, weight, min_grant);
+    launch_quantum = expect_quantum;
+    starts = seen_round_start;
+    if (weight == 0) hits["W = 0"]++;
+    else begin
+      share = (longint'(room_words) + weight - 1) / weight;
+      if (share < min_grant) hits["G above ceil(R / W)"]++;
+      if (share > min_grant) hits["ceil(R / W) above G"]++;
+      if (share == min_grant) hits["ceil(R / W) equal to G"]++;
+    end
+    if (room_words == 1) hits["R = 1"]++;
+    if (room_words == WordMax) hits["R at its maximum"]++;
+    if (weight == WeightSumMax) hits["W at its maximum"]++;
+    if (weight == room_words) hits["W = R"]++;
+    if (round_index > 0) hits[$sformatf("round %0d sized", round_index+1)]++;
+
+    // Inputs that are no longer valid while the round is sized
+    room = WordW'($urandom);
+    weight_sum = WeightSumW'($urandom);
+
+    for (latency = 1; latency <= StartTimeout; latency++) begin
+      if (latency == abandon_at) begin
+        abandon = 1'b1;
+        aborted = 1;
+        hits[(weight==0||latency>2)?"abandon while sizing" : "abandon at a division start"]++;
+      end
+      tick();
+      if (aborted || seen_round_start != starts) break;
+    end
+    if (aborted) return;
+
+    checks++;
+    if (seen_round_start != starts + 1 || seen_finishing || seen_probing != probe ||
+        seen_quantum_value != expect_quantum) begin
+      errors++;
+      $error("size: round %0d started %s %b %s %b with quantum %0d, expected %0d %s",
+             round_index + 1, "finishing", seen_finishing, "probing", seen_probing,
+             seen_quantum_value, expect_quantum, $sformatf("(R %0d W %0d G %0d)", room_words,
+                                                           weight, min_grant));
+    end
+    checks++;
+    if (latency > SizeLatencyMax) begin
+      errors++;
+      $error("size: round %0d started %0d cycles after its sizing began", round_index, latency);
+    end
+    if (weight != 0 && latency > size_latency_worst) size_latency_worst = latency;
+    if (weight == 0 && latency > size_latency_zero) size_latency_zero = latency;
+
+    if (probe) begin
+      wait_for(seen_quantum, 1, 2, "first fresh quantum report");
+      checks++;
+      if (seen_quantum != 1 || seen_quantum_first != expect_quantum) begin
+        errors++;
+        $error("size: first fresh quantum reported %0d times as %0d, expected %0d", seen_quantum,
+               seen_quantum_first, expect_quantum);
+      end
+    end
+  endtask
+
+  task automatic size_pass(input bit quick, inout int unsigned hits[string]);
+    int unsigned room_words;
+    int unsigned weight;
+    int unsigned abandon_round;
+    int unsigned abandon_at;
+    int unsigned rounds;
+    int unsigned saved;
+    bit pass_unfinished;
+    bit stopped;
+    bit more;
+
+    min_grant = pick_min_grant();
+    sched.min_grant = WordW'(min_grant);
+    seen_round_start = 0;
+    seen_done = 0;
+    seen_quantum = 0;
+    pass_ticks = 0;
+    aborted = 0;
+    abandon_tick = 0;
+    abandon_round = $urandom_range(MaxRounds - 1);
+    abandon_at = ($urandom_range(5) == 0) ? $urandom_range(1, SizeLatencyMax) : 0;
+
+    room_words = ($urandom_range(15) == 0) ? 0 : pick_room();
+    weight = pick_weight(room_words, 1);
+    shortfall = $urandom_range(15) == 0;
+    room = WordW'(room_words);
+    weight_sum = WeightSumW'(weight);
+    pass_unfinished = model_unfinished;
+    saved = model_saved_quantum;
+    launch_quantum = saved;
+    phase = PhSurplus;
+    phase_start = 1'b1;
+    pass_active = 1;
+    tick();
+
+    rounds = 0;
+    if (shortfall || room_words == 0) begin
+      hits[shortfall?"skipped for a shortfall" : "skipped for no room"]++;
+      if (pass_unfinished) hits["skipped with a round unfinished"]++;
+      wait_for(seen_done, 1, 3, "done of a skipped pass");
+      checks++;
+      if (seen_round_start != 0 || seen_quantum != 1 || seen_quantum_first != 0) begin
+        errors++;
+        $error("size: skipped pass started %0d rounds, reported %0d quanta, last %0d",
+               seen_round_start, seen_quantum, seen_quantum_first);
+      end
+    end else begin
+      more = 1;
+      while (more) begin
+        if (rounds == 0 && pass_unfinished) begin
+          // The finishing round starts in the cycle after the pass start, with no division
+          hits["finishing round"]++;
+          checks++;
+          if (seen_round_start != 1 || !seen_finishing || seen_probing ||
+              seen_quantum_value != saved || seen_quantum != 0) begin
+            errors++;
+            $error("size: finishing round: %0d starts, finishing %b probing %b quantum %0d %s %0d",
+                   seen_round_start, seen_finishing, seen_probing, seen_quantum_value, "expected",
+                   saved);
+          end
+        end else begin
+          if (pass_unfinished && rounds == 1) hits["fresh round after a finishing round"]++;
+          size_round(rounds, rounds == (pass_unfinished ? 1 : 0), room_words, weight,
+                     (rounds == abandon_round) ? abandon_at : 0, hits);
+          if (aborted) break;
+        end
+        rounds++;
+
+        // The sweep of the round, then the room and weight sum it leaves. A sweep takes at least
+        // a cycle, so its done never meets the round start.
+        repeat ($urandom_range(1, 4)) tick();
+        case ($urandom_range(
+            7
+        ))
+          0: begin
+            room_words = 0;
+            weight = pick_weight(1, 0);
+          end
+          1: begin
+            room_words = pick_room();
+            weight = 0;
+          end
+          default: begin
+            room_words = pick_room();
+            weight = pick_weight(room_words, 0);
+          end
+        endcase
+        more = rounds < MaxRounds && room_words != 0 && weight != 0;
+
+        // A round that the room stopped leaves no room, or no weight after a cut
+        stopped = !more && (room_words == 0 || weight == 0) && $urandom_range(1) != 0;
+        if (stopped) hits["round stopped"]++;
+        if (!more) begin
+          if (rounds == MaxRounds) hits["ended after the last round"]++;
+          else if (room_words == 0) hits["ended with no room"]++;
+          else hits["ended with W = 0"]++;
+        end
+        room = WordW'(room_words);
+        weight_sum = WeightSumW'(weight);
+        round_stopped = stopped;
+        model_unfinished = stopped;
+        sweep_done = 1'b1;
+        tick();
+      end
+      if (!aborted) begin
+        wait_for(seen_done, 1, 3, "done");
+        checks++;
+        if (seen_done != 1 || seen_round_start != rounds || seen_quantum != 1) begin
+          errors++;
+          $error("size: %0d done, %0d round starts for %0d rounds, %0d quantum reports", seen_done,
+                 seen_round_start, rounds, seen_quantum);
+        end
+        if (pass_unfinished && rounds == 1) begin
+          hits["finishing round alone"]++;
+          checks++;
+          if (seen_quantum_first != 0) begin
+            errors++;
+            $error("size: a pass with no fresh round reported quantum %0d", seen_quantum_first);
+          end
+        end
+      end
+    end
+
+    // After an abandon the phase moves on at once, and sometimes the next pass follows closely
+    pass_active = 0;
+    phase = aborted ? PhIdle : PhPack;
+    repeat (quick ? $urandom_range(1, 2) : SizeLatencyMax + 2) tick();
+    if (aborted) begin
+      checks++;
+      if (seen_done != 0 || seen_round_start != rounds) begin
+        errors++;
+        $error("size: %0d done and %0d round starts after an abandon in round %0d", seen_done,
+               seen_round_start - rounds, rounds + 1);
+      end
+      if (quick) hits["quick restart after an abandon"]++;
+    end
+  endtask
+
+  task automatic run_size();
+    int unsigned hits[string];
+    string kinds[] = '{
+        "W = 0",
+        "G above ceil(R / W)",
+        "ceil(R / W) above G",
+        "ceil(R / W) equal to G",
+        "R = 1",
+        "R at its maximum",
+        "W at its maximum",
+        "W = R",
+        "round 2 sized",
+        "round 3 sized",
+        "round 4 sized",
+        "abandon while sizing",
+        "abandon at a division start",
+        "quick restart after an abandon",
+        "skipped for a shortfall",
+        "skipped for no room",
+        "ended after the last round",
+        "ended with no room",
+        "ended with W = 0",
+        "round stopped",
+        "finishing round",
+        "finishing round alone",
+        "fresh round after a finishing round",
+        "skipped with a round unfinished"
+    };
+    bit quick;
+    quick = 0;
+    for (int unsigned pass = 0; pass < SizePasses; pass++) begin
+      if (!quick) begin
+        seen_round_start = 0;
+        seen_done = 0;
+        other_phases();
+      end
+      size_pass(quick, hits);
+      quick = aborted && $urandom_range(1) != 0;
+    end
+    foreach (kinds[index]) begin
+      $display("size: %s %0d", kinds[index], hits.exists(kinds[index]) ? hits[kinds[index]] : 0);
+      if (!hits.exists(kinds[index])) begin
+        errors++;
+        $error("size: no case of kind %s", kinds[index]);
+      end
+    end
+    $display("size: a round starts %0d cycles after its sizing begins, %0d when W = 0",
+             size_latency_worst, size_latency_zero);
   endtask
 
   // The phases around a pass, which round control must ignore
@@ -881,6 +1344,7 @@ module tb;
 
   task automatic run_rounds();
     int unsigned first_quantum;
+    int unsigned largest_quantum;
     bit ran_out;
     for (int unsigned pass = 0; pass < RoundPasses; pass++) begin
       if (pass % PopulationPasses == 0) begin
@@ -889,15 +1353,33 @@ module tb;
       seen_round_start = 0;
       seen_done = 0;
       other_phases();
-      surplus_pass(1, first_quantum, ran_out);
+      surplus_pass(1, first_quantum, largest_quantum, ran_out);
     end
     $display("rounds: passes %0d, skipped %0d (%0d with no room), abandoned %0d", RoundPasses,
              skipped_passes, roomless_passes, aborted_passes);
     $display("rounds: ended by a cut %0d, by room 0 %0d, resume moves %0d, slot visits %0d",
              cut_passes, drained_passes, resume_moves, sweep_visits);
     $display("rounds: open turns %0d, %0d of them owed words", open_turns, open_served);
+    $display("rounds: finishing rounds %0d (%0d alone in their pass, %0d followed by fresh %s",
+             finishing_rounds, finishing_only, fresh_after_finishing, "rounds)");
+    $display("rounds: %0d slots passed over, %0d rounds stopped by room 0, %0d %s", passed_visits,
+             stopped_at_room, abandoned_unfinished, "abandoned passes left a round unfinished");
+    if (finishing_rounds == 0 || finishing_only == 0 || fresh_after_finishing == 0 ||
+        passed_visits == 0 || stopped_at_room == 0 || finishing_turns == 0 ||
+        abandoned_unfinished == 0) begin
+      errors++;
+      $error("rounds: some kind of finishing round never ran");
+    end
     foreach (round_hist[count])
       $display("rounds: %0d rounds in %0d passes", count, round_hist[count]);
+    $display("rounds: later rounds sized %0d, %0d, %0d times, %0d %s", later_rounds[1],
+             later_rounds[2], later_rounds[3], later_quantum_moves,
+             "fresh ones off the first fresh quantum");
+    if (later_rounds[1] == 0 || later_rounds[2] == 0 || later_rounds[3] == 0 ||
+        later_quantum_moves == 0) begin
+      errors++;
+      $error("rounds: some later round was never sized");
+    end
     if (skipped_passes == 0 || roomless_passes == 0 || aborted_passes == 0 || resume_moves == 0 ||
         cut_passes == 0 || drained_passes == 0 || open_served == 0 || round_hist[1] == 0 ||
         round_hist[MaxRounds] == 0) begin
@@ -907,13 +1389,19 @@ module tb;
   endtask
 
   // Surplus of every T-CONT in every window of FairFrames frames against its weighted share.
-  // A frame's share of a T-CONT is the surplus given to all T-CONTs in that frame times its
-  // weight over the round-1 weight sum W, or 0 when it is not in W. Shares and grants are summed
-  // over the window, and their difference is compared with one quantum of the T-CONT: its weight
-  // times the largest round-1 quantum of the window.
+  // A frame's share of a T-CONT is its max-min fair part of the surplus given to all T-CONTs in
+  // that frame, from its weight and the words its demand and maximum leave at the start of the
+  // surplus rounds, or 0 when it is not in the W of round 1. Shares and grants are summed over
+  // the window, and their difference is compared with one quantum of the T-CONT: its weight times
+  // the largest round quantum of the window.
   task automatic run_fairness(input population_e kind, input string label,
                               output real worst_quanta);
     int unsigned first_quantum;
+    int unsigned pass_largest;
+    int unsigned weights[];
+    int unsigned caps[];
+    real fair[];
+    int unsigned later_before;
     bit ran_out;
     int unsigned earlier[NumTcont];
     int unsigned given[FairRun][NumTcont];
@@ -936,22 +1424,27 @@ module tb;
     new_population(kind);
     run_total = 0;
     served_before = open_served;
+    later_before = later_rounds[1];
+    weights = new[NumTcont];
+    caps = new[NumTcont];
     for (int unsigned frame = 0; frame < FairRun; frame++) begin
       earlier = tc_surplus;
-      surplus_pass(0, first_quantum, ran_out);
+      surplus_pass(0, first_quantum, pass_largest, ran_out);
       if (!ran_out) begin
         errors++;
         $error("fairness %s: frame %0d was not overloaded", label, frame);
       end
-      frame_quantum[frame] = first_quantum;
+      frame_quantum[frame] = pass_largest;
       frame_total = 0;
       for (int unsigned slot = 0; slot < NumTcont; slot++) begin
         given[frame][slot] = tc_surplus[slot] - earlier[slot];
         frame_total += given[frame][slot];
+        weights[slot] = tc_competes[slot] ? tc_weight[slot] : 0;
+        caps[slot] = tc_competes[slot] ? tc_room_left[slot] : 0;
       end
+      fair_split(weights, caps, frame_total, fair);
       for (int unsigned slot = 0; slot < NumTcont; slot++) begin
-        owed[frame][slot] = tc_competes[slot] ?
-            real'(frame_total) * tc_weight[slot] / pass_weight : 0.0;
+        owed[frame][slot] = fair[slot];
       end
     end
 
@@ -1001,8 +1494,14 @@ module tb;
         end
       end
     end
-    $display("fairness %s: %0d frames, windows of %0d, %0d open turns owed words", label, FairRun,
-             FairFrames, open_served - served_before);
+    $display("fairness %s: %0d frames, windows of %0d, %0d open turns owed words, %0d %s", label,
+             FairRun, FairFrames, open_served - served_before, later_rounds[1] - later_before,
+             "second rounds");
+    if (kind == PopCapped && later_rounds[1] == later_before) begin
+      errors++;
+      $error("fairness %s: no second round ran", label);
+    end
+    checks++;
     if (open_served == served_before) begin
       errors++;
       $error("fairness %s: no open turn was served", label);
@@ -1015,11 +1514,12 @@ module tb;
   endtask
 
   task automatic run_fair();
-    string labels[3] = '{"overheads", "no overheads", "overheads again"};
-    population_e kinds[3] = '{PopOverload, PopPlain, PopOverload};
+    string labels[4] = '{"overheads", "no overheads", "overheads again", "capped"};
+    population_e kinds[4] = '{PopOverload, PopPlain, PopOverload, PopCapped};
     real worst;
     foreach (kinds[index]) begin
       run_fairness(kinds[index], labels[index], worst);
+      checks++;
       if (worst > 1.0) begin
         errors++;
         $error("fairness %s: a T-CONT is %0.2f quanta from its weighted share", labels[index],
@@ -1031,6 +1531,11 @@ module tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     errors = 0;
+    checks = 0;
+    later_quantum_moves = 0;
+    foreach (later_rounds[index]) later_rounds[index] = 0;
+    size_latency_worst = 0;
+    size_latency_zero = 0;
     rst_n = 1'b0;
     phase = PhIdle;
     phase_start = 1'b0;
@@ -1043,6 +1548,7 @@ module tb;
     sweep_done = 1'b0;
     room = '0;
     weight_sum = '0;
+    round_stopped = 1'b0;
     shortfall = 1'b0;
     resume_valid = 1'b0;
     resume_slot = '0;
@@ -1056,6 +1562,16 @@ module tb;
     model_pointer = 0;
     model_turn_open = 0;
     round_turn_open = 0;
+    model_unfinished = 0;
+    model_saved_quantum = 0;
+    launch_quantum = 0;
+    finishing_rounds = 0;
+    finishing_turns = 0;
+    finishing_only = 0;
+    fresh_after_finishing = 0;
+    passed_visits = 0;
+    stopped_at_room = 0;
+    abandoned_unfinished = 0;
     open_turns = 0;
     open_served = 0;
     pass_active = 0;
@@ -1075,10 +1591,19 @@ module tb;
       run_arith();
       run_rounds();
     end
+    if (test_name == "all" || test_name == "sp_size") begin
+      run_size();
+    end
     if (test_name == "all" || test_name == "sp_fair") begin
       run_fair();
     end
 
+    // A test name that runs nothing must not pass
+    if (checks == 0) begin
+      errors++;
+      $error("no checks ran for test %s", test_name);
+    end
+    $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
       $display("PASS");
     end else begin

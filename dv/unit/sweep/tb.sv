@@ -90,7 +90,8 @@ module tb;
   logic                                    phase_start;
   logic                                    abandon;
   logic                                    round_start;
-  logic       [            1:0]            round;
+  logic                                    finishing;
+  logic                                    probing;
   logic       [      WordW-1:0]            quantum;
   logic       [      SlotW-1:0]            first_slot;
   logic                                    turn_open;
@@ -115,6 +116,7 @@ module tb;
   logic                                    resume_valid;
   logic       [      SlotW-1:0]            resume_slot;
   logic                                    resume_cut;
+  logic                                    round_stopped;
   events_t                                 events;
 
   always_comb begin
@@ -167,7 +169,8 @@ module tb;
       .phase_start   (phase_start),
       .abandon       (abandon),
       .round_start   (round_start),
-      .round         (round),
+      .finishing     (finishing),
+      .probing       (probing),
       .quantum       (quantum),
       .first_slot    (first_slot),
       .turn_open     (turn_open),
@@ -198,6 +201,7 @@ module tb;
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
       .resume_cut    (resume_cut),
+      .round_stopped (round_stopped),
       .events        (events)
   );
 
@@ -402,6 +406,8 @@ module tb;
     int cuts;
     int open_turns;
     int bypass_hits;
+    int finishing_rounds;
+    int passed_slots;
   } reach_t;
 
   reach_t reach;
@@ -417,15 +423,17 @@ module tb;
   int      m_room;
   int      m_weight;
   bit      m_shortfall;
-  bit      m_open        [NumOnu];
-  bit      m_fixed_open  [NumOnu];
-  bit      m_armed       [NumOnu];
-  bit      m_charged     [NumOnu];
+  bit      m_open          [NumOnu];
+  bit      m_fixed_open    [NumOnu];
+  bit      m_armed         [NumOnu];
+  bit      m_charged       [NumOnu];
   int      m_resume;
   bit      m_turn_open;
+  bit      m_unfinished;
+  int      m_saved_quantum;
   counts_t wanted;
-  int      wanted_charges[     $];
-  int      wanted_resumes[     $];
+  int      wanted_charges  [     $];
+  int      wanted_resumes  [     $];
 
   function automatic int min2(input int a, input int b);
     return (a < b) ? a : b;
@@ -677,24 +685,27 @@ module tb;
     end
   endfunction
 
+  // Quantum of a fresh round, from the room and weight sum at its start
   function automatic int model_quantum();
     if (m_weight == 0) return int'(sched.min_grant);
-    return max2((FrameWords + m_weight - 1) / m_weight, int'(sched.min_grant));
+    return max2((m_room + m_weight - 1) / m_weight, int'(sched.min_grant));
   endfunction
 
-  // One surplus round; false when the round cut a slot, which ends the surplus rounds
-  function automatic bit model_round(input int round_index, input int round_quantum);
+  // One surplus round from slot 0; false when the room stopped it before its last slot (a cut,
+  // or no room left), which ends the surplus rounds and leaves the round unfinished. A finishing
+  // round passes over the slots below the resume pointer.
+  function automatic bit model_round(input bit probe_round, input bit finish_round,
+                                     input int round_quantum);
     bit turn;
     int first;
     int next_weight;
     int min_grant;
-    first = m_resume;
+    first = finish_round ? m_resume : 0;
     next_weight = 0;
     min_grant = int'(sched.min_grant);
-    turn = m_turn_open;
-    if (round_index == 0) m_turn_open = 1'b0;
-    for (int step = 0; step < NumTcont; step++) begin
-      int        slot;
+    turn = m_turn_open && finish_round;
+    m_turn_open = 1'b0;
+    for (int slot = 0; slot < NumTcont; slot++) begin
       tc_entry_t entry;
       int        got;
       int        demand;
@@ -706,10 +717,21 @@ module tb;
       longint    allowance;
       if (m_room == 0) begin
         reach.early_ends++;
-        break;
+        m_weight = next_weight;
+        return 1'b0;
       end
-      slot  = (first + step) % NumTcont;
       entry = image_tc[slot];
+
+      // Passed over: no grant and no change, but counted in the next weight sum
+      if (slot < first) begin
+        reach.passed_slots++;
+        if (eligible(
+                slot
+            ) && entry.live.weight != '0 && entry.state.demand > entry.state.grant &&
+                entry.live.max_words > entry.state.grant)
+          next_weight += int'(entry.live.weight);
+        continue;
+      end
       if (!eligible(slot)) begin
         image_tc[slot].state.deficit = '0;
         continue;
@@ -720,7 +742,7 @@ module tb;
       weight = int'(entry.live.weight);
 
       // Probe
-      if (round_index == 0 && entry.live.src == SrcMonitor && demand == 0 && maximum > 0 &&
+      if (probe_round && entry.live.src == SrcMonitor && demand == 0 && maximum > 0 &&
           !entry.state.alloc && entry.state.poll_age >= sched.poll_interval) begin
         want = min2(min_grant, maximum);
         if (m_room >= extras_of(slot) + want) begin
@@ -737,9 +759,9 @@ module tb;
 
       allowance = longint'(entry.state.deficit) + longint'(weight) * longint'(round_quantum);
 
-      // A slot cut at the end of the last surplus pass starts round 1 with its deficit alone,
-      // unless a raised minimum grant has left that deficit below it
-      if (round_index == 0 && step == 0 && turn && entry.state.deficit != '0 &&
+      // A slot cut in the unfinished round is served its deficit alone when the finishing round
+      // reaches it, unless a raised minimum grant has left that deficit below it
+      if (slot == first && turn && entry.state.deficit != '0 &&
           int'(entry.state.deficit) >= int'(sched.min_grant)) begin
         allowance = longint'(entry.state.deficit);
         reach.open_turns++;
@@ -938,6 +960,7 @@ module tb;
   int sweeps_timed;
   bit started;
   bit start_turn;
+  bit fresh_seen;
 
   function automatic void clear_seen();
     seen   = '{default: 0};
@@ -949,7 +972,7 @@ module tb;
     done_count = 0;
   endfunction
 
-  task automatic pulse_start(input sweep_mode_e mode, input int round_index,
+  task automatic pulse_start(input sweep_mode_e mode, input bit probe_round, input bit finish_round,
                              input int round_quantum, input int first);
     @(negedge clk);
     case (mode)
@@ -965,7 +988,8 @@ module tb;
         phase       = PhSurplus;
         round_start = 1'b1;
         turn_open   = start_turn;
-        round       = 2'(round_index);
+        finishing   = finish_round;
+        probing     = probe_round;
         quantum     = WordW'(round_quantum);
         first_slot  = SlotW'(first);
       end
@@ -974,10 +998,13 @@ module tb;
     phase_start = 1'b0;
     round_start = 1'b0;
     turn_open   = 1'b0;
+    finishing   = 1'b0;
+    probing     = 1'b0;
   endtask
 
-  task automatic run_sweep(input string what, input sweep_mode_e mode, input int round_index,
-                           input int round_quantum, input int first, input bit timed);
+  task automatic run_sweep(input string what, input sweep_mode_e mode, input bit probe_round,
+                           input bit finish_round, input int round_quantum, input int first,
+                           input bit timed);
     int start_cycle;
     int cycles;
     contend = (stall_percent > 0 || intake_percent > 0);
@@ -985,7 +1012,7 @@ module tb;
       started = 1'b0;
       craft_rounds = 1'b0;
     end else begin
-      pulse_start(mode, round_index, round_quantum, first);
+      pulse_start(mode, probe_round, finish_round, round_quantum, first);
     end
     start_cycle = int'(cycle) - 1;
     while (done_count == 0 && int'(cycle) - start_cycle < SweepTimeout) @(negedge clk);
@@ -1014,7 +1041,7 @@ module tb;
   task automatic fixed_sweep(input string name, input bit timed);
     clear_seen();
     model_fixed();
-    run_sweep({name, " fixed"}, SweepFixed, 0, 0, 0, timed);
+    run_sweep({name, " fixed"}, SweepFixed, 1'b0, 1'b0, 0, 0, timed);
     reach.shortfalls += wanted.shortfall;
     check_results({name, " fixed"}, 1'b0);
     check_image({name, " fixed"});
@@ -1029,30 +1056,43 @@ module tb;
 
     clear_seen();
     model_assured();
-    run_sweep({name, " assured"}, SweepAssured, 0, 0, 0, timed);
+    run_sweep({name, " assured"}, SweepAssured, 1'b0, 1'b0, 0, 0, timed);
     reach.shortfalls += wanted.shortfall;
     check_results({name, " assured"}, 1'b1);
     check_image({name, " assured"});
 
     if (m_shortfall || m_room == 0) return;
+    fresh_seen = 1'b0;
     for (int round_index = 0; round_index < Config.max_rounds; round_index++) begin
       int    round_quantum;
       int    first;
       bit    whole;
+      bit    finish_round;
+      bit    probe_round;
       string what;
       if (round_index > 0 && (m_weight == 0 || m_room == 0)) break;
-      what = $sformatf("%s round %0d", name, round_index + 1);
+      finish_round = round_index == 0 && m_unfinished;
+      probe_round = !finish_round && !fresh_seen;
+      what = $sformatf("%s round %0d%s", name, round_index + 1, finish_round ? " finishing" : "");
       reach.rounds++;
       if (round_index > 0) reach.later_rounds++;
+      if (finish_round) reach.finishing_rounds++;
+      else fresh_seen = 1'b1;
       clear_seen();
-      round_quantum = model_quantum();
+      round_quantum = finish_round ? m_saved_quantum : model_quantum();
+      m_saved_quantum = round_quantum;
       first = m_resume;
       start_turn = m_turn_open;
-      whole = model_round(round_index, round_quantum);
-      run_sweep(what, SweepSurplus, round_index, round_quantum, first,
+      whole = model_round(probe_round, finish_round, round_quantum);
+      m_unfinished = !whole;
+      run_sweep(what, SweepSurplus, probe_round, finish_round, round_quantum, first,
                 timed && whole && m_room != 0);
       check_results(what, 1'b1);
       check_image(what);
+      if (round_stopped !== !whole) begin
+        errors++;
+        $error("%s: round stopped %b, expected %b", what, round_stopped, !whole);
+      end
       if (!whole) break;
     end
   endtask
@@ -1132,6 +1172,7 @@ module tb;
     prefix = '0;
     sched.min_grant = WordW'(1);
     m_turn_open = 1'b0;
+    m_unfinished = 1'b0;
     for (int onu = 0; onu < NumOnu; onu++) image_onu[onu].live.active = 1'b1;
     for (int slot = 0; slot < NumTcont; slot++) begin
       tc_entry_t entry;
@@ -1160,7 +1201,7 @@ module tb;
     clear_seen();
     sweep_writes = 0;
     wait_cycles  = pick(1, 6);
-    pulse_start(SweepFixed, 0, 0, 0);
+    pulse_start(SweepFixed, 1'b0, 1'b0, 0, 0);
     repeat (wait_cycles - 1) @(negedge clk);
     abandon = 1'b1;
     @(negedge clk);
@@ -1192,7 +1233,7 @@ module tb;
     stall_percent = 20;
     intake_percent = 20;
     contend = 1'b1;
-    pulse_start(mode, 0, 0, 0);
+    pulse_start(mode, 1'b0, 1'b0, 0, 0);
     repeat (wait_cycles) @(negedge clk);
     abandon = 1'b1;
     @(negedge clk);
@@ -1257,11 +1298,14 @@ module tb;
     phase_start = 1'b0;
     abandon = 1'b0;
     round_start = 1'b0;
-    round = '0;
+    finishing = 1'b0;
+    probing = 1'b0;
     quantum = '0;
     first_slot = '0;
     turn_open = 1'b0;
     m_turn_open = 1'b0;
+    m_unfinished = 1'b0;
+    m_saved_quantum = 0;
     pass_ctx = '0;
     sched = '0;
     overhead = '0;
@@ -1318,13 +1362,18 @@ module tb;
              reach.shortfalls, reach.rounds, reach.later_rounds, reach.early_ends, reach.cuts);
     $display("reached: %0d list heads taken from writes still in flight, %0d open turns served",
              reach.bypass_hits, reach.open_turns);
+    $display("reached: %0d finishing rounds, %0d slots passed over", reach.finishing_rounds,
+             reach.passed_slots);
     if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
-        reach.later_rounds == 0 || reach.bypass_hits == 0 || reach.open_turns == 0 || (HasHints && reach.hints_used == 0)))
+        reach.later_rounds == 0 || reach.bypass_hits == 0 || reach.open_turns == 0 ||
+        reach.finishing_rounds == 0 || reach.passed_slots == 0 ||
+        (HasHints && reach.hints_used == 0)))
     begin
       errors++;
       $error("sweep_basic missed a scenario");
     end
-    if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0)) begin
+    if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0 ||
+        reach.finishing_rounds == 0 || reach.passed_slots == 0)) begin
       errors++;
       $error("sweep_tight missed a scenario");
     end
