@@ -117,7 +117,10 @@ module olv_dba
   logic                                          resume_cut;
   logic                                          turn_open;
   logic                                          round_start;
-  logic          [               1:0]            round;
+  logic                                          round_finishing;
+  logic                                          round_probing;
+  logic                                          round_stopped;
+  logic                                          round_unfinished;
   logic          [         WordW-1:0]            quantum;
   logic          [         SlotW-1:0]            first_slot;
   logic                                          surplus_done;
@@ -217,7 +220,11 @@ module olv_dba
   );
 
   olv_cfg #(
-      .Config(Config)
+      .Config        (Config),
+      .tc_request_t  (tc_req_t),
+      .tc_response_t (tc_entry_t),
+      .onu_request_t (onu_req_t),
+      .onu_response_t(onu_entry_t)
   ) u_cfg (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -280,11 +287,16 @@ module olv_dba
       .quantum_first         (quantum_first),
       .resume                (first_slot),
       .turn_open             (turn_open),
+      .round_unfinished      (round_unfinished),
       .irq                   (irq)
   );
 
   olv_mem #(
-      .Config(Config)
+      .Config        (Config),
+      .tc_request_t  (tc_req_t),
+      .tc_response_t (tc_entry_t),
+      .onu_request_t (onu_req_t),
+      .onu_response_t(onu_entry_t)
   ) u_mem (
       .clk       (clk),
       .rst_n     (rst_sync_n),
@@ -301,7 +313,8 @@ module olv_dba
   );
 
   olv_rpt #(
-      .Config(Config)
+      .Config      (Config),
+      .tc_request_t(tc_req_t)
   ) u_rpt (
       .clk         (clk),
       .rst_n       (rst_sync_n),
@@ -318,7 +331,8 @@ module olv_dba
 
   if (Config.build == BuildCo) begin : g_hint
     olv_hint #(
-        .Config(Config)
+        .Config      (Config),
+        .tc_request_t(tc_req_t)
     ) u_hint (
         .clk       (clk),
         .rst_n     (rst_sync_n),
@@ -343,7 +357,11 @@ module olv_dba
   end
 
   olv_sweep #(
-      .Config(Config)
+      .Config        (Config),
+      .tc_request_t  (tc_req_t),
+      .tc_response_t (tc_entry_t),
+      .onu_request_t (onu_req_t),
+      .onu_response_t(onu_entry_t)
   ) u_sweep (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -351,7 +369,8 @@ module olv_dba
       .phase_start   (phase_start),
       .abandon       (abandon),
       .round_start   (round_start),
-      .round         (round),
+      .finishing     (round_finishing),
+      .probing       (round_probing),
       .quantum       (quantum),
       .first_slot    (first_slot),
       .pass_ctx      (pass_ctx),
@@ -381,6 +400,7 @@ module olv_dba
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
       .resume_cut    (resume_cut),
+      .round_stopped (round_stopped),
       .turn_open     (turn_open),
       .events        (events_sweep)
   );
@@ -397,22 +417,30 @@ module olv_dba
       .sweep_done   (sweep_done),
       .room         (room),
       .weight_sum   (weight_sum),
+      .round_stopped(round_stopped),
       .shortfall    (shortfall),
       .resume_valid (resume_valid),
       .resume_slot  (resume_slot),
       .resume_cut   (resume_cut),
       .round_start  (round_start),
-      .round        (round),
+      .finishing    (round_finishing),
+      .probing      (round_probing),
       .quantum      (quantum),
       .first_slot   (first_slot),
       .turn_open    (turn_open),
+      .unfinished   (round_unfinished),
       .done         (surplus_done),
       .quantum_valid(quantum_valid),
       .quantum_first(quantum_first)
   );
 
   olv_pk #(
-      .Config(Config)
+      .Config        (Config),
+      .tc_request_t  (tc_req_t),
+      .tc_response_t (tc_entry_t),
+      .onu_request_t (onu_req_t),
+      .onu_response_t(onu_entry_t),
+      .rec_t         (record_t)
   ) u_pk (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -456,7 +484,8 @@ module olv_dba
   );
 
   olv_emit #(
-      .Config(Config)
+      .Config(Config),
+      .rec_t (record_t)
   ) u_emit (
       .clk         (clk),
       .rst_n       (rst_sync_n),
@@ -482,5 +511,130 @@ module olv_dba
       .done_cycle  (done_cycle),
       .events      (events_emit)
   );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Records since the last map_done or map_abort, as the framer counts them
+  logic [31:0] records_in_map;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_in_map <= '0;
+    end else if (map_done || map_abort) begin
+      records_in_map <= '0;
+    end else if (rec_valid && rec_ready) begin
+      records_in_map <= records_in_map + 32'd1;
+    end
+  end
+
+  // A deadline abort comes in cycle 2 or later, an abort in cycle 1 is the strobe's
+  logic strobe_last;
+  logic deadline_aborted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_last      <= 1'b0;
+      deadline_aborted <= 1'b0;
+    end else begin
+      strobe_last <= fs_strobe;
+      if (fs_strobe) begin
+        deadline_aborted <= 1'b0;
+      end else if (map_abort && !strobe_last) begin
+        deadline_aborted <= 1'b1;
+      end
+    end
+  end
+
+  // Request ports open from the cycle after the first strobe that follows initialization
+  logic ports_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open <= 1'b0;
+    end else if (fs_strobe && init_done) begin
+      ports_open <= 1'b1;
+    end
+  end
+
+  // Record port
+  olv_dba_rec_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> map_abort || (rec_valid && $stable(
+      {rec_alloc_id, rec_start, rec_grant, rec_dbru, rec_ploam, rec_profile}
+  )));
+
+  olv_dba_done_after_records_a :
+  assert property (@(posedge clk) disable iff (!rst_n) map_done |-> !(rec_valid && rec_ready));
+
+  olv_dba_done_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_done && map_abort));
+
+  olv_dba_done_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) map_done |=> !map_done);
+
+  // A strobe abort in cycle 1 may meet a deadline abort of one cycle in cycle 2
+  olv_dba_abort_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) map_abort |=> !map_abort || $past(
+      fs_strobe, 2
+  ));
+
+  olv_dba_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_done |-> map_status == 2'(MapNormal) || map_status == 2'(MapFallback));
+
+  olv_dba_fallback_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_done |-> (map_status == 2'(MapFallback)) == deadline_aborted);
+
+  olv_dba_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_done |-> 32'(map_count) == records_in_map);
+
+  // Quiet-window port
+  olv_dba_qw_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qw_valid && !qw_ready |=> qw_valid && $stable(
+      {qw_offset, qw_words}
+  ));
+
+  olv_dba_qw_rsp_a :
+  assert property (@(posedge clk) disable iff (!rst_n) qw_rsp_valid == $past(qw_valid && qw_ready));
+
+  // Hint port
+  olv_dba_hint_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_valid && !hint_ready |=> hint_valid && $stable(
+      {hint_alloc_id, hint_offset, hint_words}
+  ));
+
+  if (Config.build != BuildCo) begin : g_hint_closed
+    olv_dba_hint_closed_a :
+    assert property (@(posedge clk) !hint_ready);
+  end
+
+  // Reset and the first strobe. The check starts at the second edge in reset, because a
+  // register whose reset input starts low in simulation sees no falling edge before the first
+  // clock edge, and random initial contents are then still visible there.
+  olv_dba_reset_closed_a :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !qw_ready && !hint_ready && !pready);
+
+  olv_dba_sync_reset_closed_a :
+  assert property (@(posedge clk)
+      !rst_sync_n ##1 !rst_sync_n |-> !qw_ready && !hint_ready && !pready);
+
+  olv_dba_ports_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !ports_open |-> !qw_ready && !hint_ready);
+
+  // Interrupt. The output is registered, so it follows the enabled causes one cycle late.
+  logic irq_cause;
+
+  assign irq_cause = (u_cfg.irq_status & u_cfg.irq_enable) != '0;
+
+  olv_dba_irq_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(irq_cause));
+
+  olv_dba_irq_raised_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_cause |=> irq);
+`endif
 
 endmodule
