@@ -198,6 +198,7 @@ module tb;
       .quantum_first         (quantum_first),
       .resume                (resume),
       .turn_open             (1'b0),
+      .round_unfinished      (1'b0),
       .irq                   (irq)
   );
 

@@ -103,6 +103,7 @@ module tb;
   logic          [      WordW-1:0]            quantum_first = '0;
   logic          [      SlotW-1:0]            resume = '0;
   logic                                       turn_open = 1'b0;
+  logic                                       round_unfinished = 1'b0;
   logic                                       irq;
 
   olv_cfg #(
@@ -169,6 +170,7 @@ module tb;
       .quantum_first         (quantum_first),
       .resume                (resume),
       .turn_open             (turn_open),
+      .round_unfinished      (round_unfinished),
       .irq                   (irq)
   );
 
@@ -555,6 +557,11 @@ module tb;
     turn_open = 1'b1;
     expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_OPEN", 1);
     turn_open = 1'b0;
+    expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_UNFINISHED", 0);
+    round_unfinished = 1'b1;
+    expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_UNFINISHED", 1);
+    expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_OPEN", 0);
+    round_unfinished = 1'b0;
     quantum_first = 16'd4321;
     quantum_valid = 1'b1;
     tick();
