@@ -671,12 +671,21 @@ Surplus rounds
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
 Otherwise the pass runs up to four rounds. A round visits slots in index order, and each round
 has its own quantum Q. A fresh round visits every slot from 0 to N-1, and its quantum is set at
-its start from the room R and the weight sum W at that moment and the minimum grant G: Q is G
-when W = 0, and otherwise the larger of ceil(R / W) and G. W is the sum of the weights of the
-eligible slots with weight above 0 whose data words so far are below both their demand and their
-maximum. This is water filling. A round offers the room left in proportion to weight, the slots
-that reach their demand or maximum drop out of W, and the next round shares what they left among
-the others.
+its start from the room R, the weight sum W and the pending extras E at that moment and the
+minimum grant G: Q is G when W = 0, and otherwise the larger of ceil((R - E) / W) and G, with
+R - E taken as 0 when E exceeds R. W is the sum of the weights of the eligible slots with weight
+above 0 whose data words so far are below both their demand and their maximum. This is water
+filling. A round offers the room left in proportion to weight, the slots that reach their demand
+or maximum drop out of W, and the next round shares what they left among the others.
+
+E is the room that the first allocations of the round will spend on extras, so that one round
+fits in the frame. It is gathered by the sweep that builds W (the assured sweep, or the round
+before), in slot order. A slot that joins W adds one DBRu word if it is report-sourced and has
+no allocation yet in this map, and the first slot of an ONU to join W while that ONU's burst is
+not open adds the overhead of the ONU's live profile, plus 12 words if the ONU has a PLOAMu
+request pending. E can count an ONU whose burst a later slot of the same sweep opens, which only
+makes Q smaller. After a round that reached slot N-1 every slot of W has an allocation, so E is
+0 for the rounds after it.
 
 A round that the room stops before its last slot is unfinished, and the next pass that runs
 surplus rounds finishes it before anything else: its first round visits only the slots from the
@@ -689,9 +698,9 @@ four rounds run in a pass, a finishing round included.
 
 For example, take 1,024 backlogged slots of weight 1 with no guarantee, 1,000 of them with a
 maximum of 10 words and 24 uncapped, 256 bursts of 40 overhead words and a DBRu each, and F =
-38,880. With no round unfinished, round 1 has Q = 38: it spends 11,264 words on overhead and
-DBRu, 10,000 on the capped slots and 912 on the others, and leaves R = 16,704 with W = 24. Round 2
-has Q = 696 and fills the frame.
+38,880. With no round unfinished, round 1 has E = 11,264 and Q = ceil(27,616 / 1,024) = 27. It
+spends 11,264 words on overhead and DBRu, 10,000 on the capped slots and 648 on the others, and
+leaves R = 16,968 with W = 24 and E = 0. Round 2 has Q = 707 and fills the frame exactly.
 
 For each visited eligible slot, with its data words so far x, demand D and maximum M:
 
