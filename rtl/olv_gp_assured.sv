@@ -12,6 +12,10 @@ module olv_gp_assured
 #(
     parameter olv_config_t Config = DefaultConfig
 ) (
+    // Clock and reset of the checks only
+    input logic clk,
+    input logic rst_n,
+
     // Hint and want
     // verilator lint_off UNUSEDSIGNAL
     input  tc_conf_t              conf,
@@ -89,14 +93,14 @@ module olv_gp_assured
 
   // Assertions
 `ifndef SYNTHESIS
-  always_comb begin
-    if (hint_use) begin
-      olv_gp_assured_hint_consumed_a : assert (hint_clear && !hint_drop);
-    end
-    if (alloc) begin
-      olv_gp_assured_fit_room_a : assert (grant <= room.avail && grant <= fit_words);
-    end
-  end
+  // The checks are sampled on the parent's clock and held off in reset. Immediate checks would
+  // fire at time 0 on a random start, before reset is applied.
+  olv_gp_assured_hint_consumed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) hint_use |-> hint_clear && !hint_drop);
+
+  olv_gp_assured_fit_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc |-> grant <= room.avail && grant <= fit_words);
 `endif
 
 endmodule

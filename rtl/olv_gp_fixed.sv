@@ -13,6 +13,10 @@ module olv_gp_fixed
     parameter olv_config_t Config = DefaultConfig
     // verilator lint_on UNUSEDPARAM
 ) (
+    // Clock and reset of the checks only
+    input logic clk,
+    input logic rst_n,
+
     // Credit and poll
     // verilator lint_off UNUSEDSIGNAL
     input  tc_conf_t              conf,
@@ -72,14 +76,13 @@ module olv_gp_fixed
 
   // Assertions
 `ifndef SYNTHESIS
-  always_comb begin
-    if (request) begin
-      olv_gp_fixed_request_eligible_a : assert (eligible);
-    end
-    if (alloc) begin
-      olv_gp_fixed_fit_room_a : assert (room.avail >= fit_words);
-    end
-  end
+  // The checks are sampled on the parent's clock and held off in reset. Immediate checks would
+  // fire at time 0 on a random start, before reset is applied.
+  olv_gp_fixed_request_eligible_a :
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> eligible);
+
+  olv_gp_fixed_fit_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> room.avail >= fit_words);
 `endif
 
 endmodule

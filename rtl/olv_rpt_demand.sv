@@ -12,6 +12,9 @@ module olv_rpt_demand
     parameter olv_config_t Config = DefaultConfig
     // verilator lint_on UNUSEDPARAM
 ) (
+    // Clock and reset of the checks only
+    input  logic                  clk,
+    input  logic                  rst_n,
     // verilator lint_off UNUSEDSIGNAL
     input  tc_conf_t              conf,
     // verilator lint_on UNUSEDSIGNAL
@@ -156,21 +159,30 @@ module olv_rpt_demand
 
   // Assertions
 `ifndef SYNTHESIS
-  // Inputs are X until the sweep's first read returns, so the checks wait for known inputs
-  always_comb begin
-    if (!$isunknown({conf, state, rec, ctx, min_grant})) begin
-      olv_rpt_demand_one_drop_a :
-      assert final ($onehot0({drop_unprov, drop_late, drop_not_report}));
+  // The checks are sampled on the parent's clock and held off in reset, because immediate checks
+  // would fire at time 0 on a random start. Inputs are also X until the sweep's first read
+  // returns after reset, so the checks wait for known inputs as well.
+  localparam int unsigned DropKinds = 3;
 
-      olv_rpt_demand_record_fate_a :
-      assert final (!rec.valid || usable || drop_unprov || drop_late);
+  logic                 known;
+  logic [DropKinds-1:0] drops;
+  assign known = !$isunknown({conf, state, rec, ctx, min_grant});
+  assign drops = {drop_unprov, drop_late, drop_not_report};
 
-      olv_rpt_demand_idle_source_a :
-      assert final (conf.valid && (src_report || src_monitor) || state_o.demand == '0);
+  olv_rpt_demand_one_drop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) known |-> $onehot0(drops));
 
-      olv_rpt_demand_age_a : assert final (32'(state_o.rpt_age) <= MaxAge || state_o.demand == '0);
-    end
-  end
+  olv_rpt_demand_record_fate_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known |-> !rec.valid || usable || drop_unprov || drop_late);
+
+  olv_rpt_demand_idle_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known |-> conf.valid && (src_report || src_monitor) || state_o.demand == '0);
+
+  olv_rpt_demand_age_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known |-> 32'(state_o.rpt_age) <= MaxAge || state_o.demand == '0);
 `endif
 
 endmodule

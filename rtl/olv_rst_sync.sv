@@ -20,11 +20,23 @@ module olv_rst_sync (
 
   // Assertions
 `ifndef SYNTHESIS
+  // A random start with the reset already low gives no falling edge, so the outputs keep their
+  // random values up to the first clock edge and the past values before it are defaults. The
+  // checks are armed once a reset has taken effect. The flag is cleared by an initial statement
+  // rather than by a reset, because a register can start at 1.
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   olv_rst_sync_follows_a :
-  assert property (@(posedge clk) rst_sync_n |-> rst_n);
+  assert property (@(posedge clk) armed && rst_sync_n |-> rst_n);
 
   olv_rst_sync_release_a :
-  assert property (@(posedge clk) $rose(rst_sync_n) |-> $past(rst_n, 1) && $past(rst_n, 2));
+  assert property (@(posedge clk) armed && $rose(rst_sync_n) |-> $past(rst_n) && $past(rst_n, 2));
 `endif
 
 endmodule

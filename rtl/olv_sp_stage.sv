@@ -12,6 +12,9 @@ module olv_sp_stage
     parameter olv_config_t Config = DefaultConfig
     // verilator lint_on UNUSEDPARAM
 ) (
+    // Clock and reset of the checks only
+    input  logic                  clk,
+    input  logic                  rst_n,
     input  tc_conf_t              conf,
     input  logic                  eligible,
     input  tc_state_t             state,
@@ -71,19 +74,21 @@ module olv_sp_stage
 
   // Assertions
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown({offer.eligible, offer.probe})) begin
-      olv_sp_stage_exclusive_a : assert final (!(offer.eligible && offer.probe));
-      if (offer.probe) begin
-        olv_sp_stage_probe_a : assert final (offer.want != '0);
-      end
-      if (offer.eligible) begin
-        olv_sp_stage_want_a :
-        assert final (offer.want <= offer.rem_demand && offer.want <= offer.rem_max
-            && DeficitW'(offer.want) <= offer.allowance);
-      end
-    end
-  end
+  // The checks are sampled on the parent's clock and held off in reset. Immediate checks would
+  // fire at time 0 on a random start, before reset is applied.
+  logic known;
+  assign known = !$isunknown({offer.eligible, offer.probe});
+
+  olv_sp_stage_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) known |-> !(offer.eligible && offer.probe));
+
+  olv_sp_stage_probe_a :
+  assert property (@(posedge clk) disable iff (!rst_n) known && offer.probe |-> offer.want != '0);
+
+  olv_sp_stage_want_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible |-> offer.want <= offer.rem_demand && offer.want <= offer.rem_max
+        && DeficitW'(offer.want) <= offer.allowance);
 `endif
 
 endmodule

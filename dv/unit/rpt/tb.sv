@@ -60,6 +60,9 @@ module tb;
   olv_rpt_demand #(
       .Config(Config)
   ) u_demand (
+      // The demand cases run before the block reset is released, so the checks are not held off
+      .clk            (tb.clk),
+      .rst_n          (1'b1),
       .conf           (dm_conf),
       .state          (dm_state),
       .rec            (dm_rec),
