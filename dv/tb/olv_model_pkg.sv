@@ -194,6 +194,7 @@ package olv_model_pkg;
     int resume;
     bit turn_open;
     int latest_quantum;
+    int latest_quanta[$];
     int latest_outcome;
     int current_frame;
 
@@ -323,6 +324,7 @@ package olv_model_pkg;
       resume = 0;
       turn_open = 0;
       latest_quantum = 0;
+      latest_quanta.delete();
       latest_outcome = OutcomeNone;
       current_frame = 0;
       started = 0;
@@ -760,6 +762,7 @@ package olv_model_pkg;
       resume = fixed_resume;
       turn_open = fixed_turn_open;
       latest_quantum = 0;
+      latest_quanta.delete();
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_hint_t stored = pass_hint[slot];
         int store = stored.target % HintStores;
@@ -1082,25 +1085,28 @@ package olv_model_pkg;
 
     function void surplus_rounds();
       int min_grant = live_param.min_grant;
-      int quantum;
       bit open_start;
       latest_quantum = 0;
-      latest_rounds  = 0;
+      latest_quanta.delete();
+      latest_rounds = 0;
       if (pass_shortfall || room == 0) return;
-
-      // One quantum for every round of the pass, from the W of round 1
-      quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(frame_words, weight_sum), min_grant);
-      latest_quantum = quantum;
 
       // The turn left open by a cut lasts until round 1 starts
       open_start = turn_open;
-      turn_open = 0;
+      turn_open  = 0;
 
       for (int round = 1; round <= max_rounds; round++) begin
         int start = resume;
         int next_weight_sum = 0;
+        int quantum;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
+
+        // Each round shares the room left by weight
+        quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(room, weight_sum), min_grant);
+        latest_quanta.push_back(quantum);
+        if (round == 1) latest_quantum = quantum;
         latest_rounds++;
+
         for (int visit = 0; visit < num_tcont; visit++) begin
           int slot = (start + visit) % num_tcont;
           bit cut;
@@ -1264,6 +1270,19 @@ package olv_model_pkg;
 
     function int quantum();
       return latest_quantum;
+    endfunction
+
+    // Quantum of round `round` (from 1) of the latest pass, 0 for a round that did not run
+    function int round_quantum(int round);
+      if (round < 1 || round > latest_quanta.size()) return 0;
+      return latest_quanta[round-1];
+    endfunction
+
+    // Largest quantum of any round of the latest pass, 0 if no round ran
+    function int largest_quantum();
+      int largest = 0;
+      foreach (latest_quanta[index]) largest = max2(largest, latest_quanta[index]);
+      return largest;
     endfunction
 
     function int resume_pointer();

@@ -722,7 +722,8 @@ task automatic test_banked_credit();
 endtask
 
 // Capped T-CONTs leave the surplus rounds early; the two uncapped ones of weight 1 and 4 share
-// the rest in that ratio within one quantum each
+// the rest in that ratio within one quantum each, a quantum being the weight times the largest
+// round quantum of the measured maps
 task automatic test_round_caps();
   int maps = 24;
   int light = 9;
@@ -731,8 +732,8 @@ task automatic test_round_caps();
   int onus[5] = '{0, 1, 2, 3, 0};
   int weights[5] = '{2, 1, 1, 3, 4};
   int maxima[5] = '{100, 500, WordMax, 1200, WordMax};
-  int weight_sum = 0;
-  int quantum;
+  int quantum = 0;
+  int largest[int];
   int first;
   longint light_words = 0;
   longint heavy_words = 0;
@@ -744,22 +745,25 @@ task automatic test_round_caps();
   foreach (alloc_ids[index]) begin
     env.tcont_set(alloc_ids[index], onus[index], SourceReport, 0, 0, maxima[index], weights[index]);
     env.traffic(alloc_ids[index], TrafficBacklog, 0);
-    weight_sum += weights[index];
   end
   env.wait_map_done();
   env.commit();
   first = first_map_after_commit();
-  env.run_frames(maps + 4);
-  env.wait_map_done();
 
-  // Round-1 quantum with every T-CONT in the weight sum
-  quantum = (env.cfg.frame_words + weight_sum - 1) / weight_sum;
-  if (quantum < MinGrantReset) quantum = MinGrantReset;
+  // Largest round quantum of each pass, from the model
+  repeat (maps + 4) begin
+    env.run_frames(1);
+    env.wait_map_done();
+    largest[env.open_map.frame] = env.model.largest_quantum();
+  end
 
   for (int index = first + 3; index < first + 3 + maps; index++) begin
     olv_map_result map;
     map = env.maps[index];
     if (!review_normal(map, "round_caps")) continue;
+    if (!largest.exists(map.frame))
+      env.error($sformatf("no quantum of the map of frame %0d", map.frame));
+    else if (largest[map.frame] > quantum) quantum = largest[map.frame];
     foreach (alloc_ids[position]) begin
       env.check(review_data(map, alloc_ids[position]) <= maxima[position], $sformatf(
                 "Alloc-ID %0d above its maximum %0d", alloc_ids[position], maxima[position]));
@@ -772,6 +776,7 @@ task automatic test_round_caps();
       "round_caps: weight 1 got %0d words, weight 4 got %0d, fair share of weight 1 %0.1f, quantum %0d",
       light_words, heavy_words, light_share, quantum);
   env.check(light_words + heavy_words > 0, "the uncapped T-CONTs got no surplus");
+  env.check(quantum > 0, "no surplus round in the measured maps");
   env.check(light_words >= light_share - quantum && light_words <= light_share + quantum, $sformatf(
             "weight 1 got %0d words, %0.1f from its share, more than one quantum (%0d)",
             light_words,

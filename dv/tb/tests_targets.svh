@@ -51,22 +51,299 @@ function automatic void target_dense_intake(int count);
   end
 endfunction
 
+// Room left for the surplus rounds with a quiet prefix, when every T-CONT of the population
+// (report-sourced, on ONU alloc_id % num_onu, profile onu % num_profile) has an allocation and
+// before any data word is granted
+function automatic int target_room(int prefix);
+  int room = env.cfg.frame_words - prefix - env.cfg.num_tcont * olv_pkg::DbruWords;
+  for (int onu = 0; onu < env.cfg.num_onu; onu++)
+  room -= env.shadow_params.overhead[onu%env.cfg.num_profile];
+  return room;
+endfunction
+
+// Percentage of the words left by the quiet prefix, overheads, PLOAMu and DBRu words that a map
+// grants as data. ONUs follow Alloc-ID % num_onu.
+function automatic real target_fill(olv_map_result map);
+  int available = env.cfg.frame_words - env.quiet_prefix((map.frame + 1) % 65536);
+  int data = 0;
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    bit opens_burst = (index == 0) || (record.alloc_id % env.cfg.num_onu !=
+                                       map.records[index-1].alloc_id % env.cfg.num_onu);
+    if (opens_burst) begin
+      available -= env.live_params.overhead[record.profile];
+      if (record.ploam) available -= olv_pkg::PloamWords;
+    end
+    if (record.dbru) available -= olv_pkg::DbruWords;
+    data += record.grant - (record.dbru ? olv_pkg::DbruWords : 0);
+  end
+  return (available > 0) ? 100.0 * data / available : 0.0;
+endfunction
+
+// Max-min fair split of `room` words: each T-CONT gets the lesser of its cap and its weight times
+// one level, the level set by bisection so that the shares add up to the room
+function automatic void target_water_fill(int caps[int], int weights[int], longint room,
+                                          output real shares[int]);
+  real low = 0.0;
+  real high = 0.0;
+  longint total = 0;
+  shares.delete();
+  foreach (caps[alloc_id]) begin
+    total += caps[alloc_id];
+    if (real'(caps[alloc_id]) / weights[alloc_id] > high)
+      high = real'(caps[alloc_id]) / weights[alloc_id];
+  end
+  if (total > room) begin
+    repeat (64) begin
+      real level = (low + high) / 2.0;
+      real sum = 0.0;
+      foreach (caps[alloc_id]) begin
+        real offer = weights[alloc_id] * level;
+        sum += (offer < caps[alloc_id]) ? offer : caps[alloc_id];
+      end
+      if (sum > room) high = level;
+      else low = level;
+    end
+  end else low = high;
+  foreach (caps[alloc_id]) begin
+    real offer = weights[alloc_id] * low;
+    shares[alloc_id] = (offer < caps[alloc_id]) ? offer : caps[alloc_id];
+  end
+endfunction
+
+// Maxima nested so that each surplus round stops most of the weight still in it. Group r can
+// take one word per unit of weight beyond what rounds 1 to r-1 offered it. We follow the room from
+// `room`, R at the start of round 1, through the rounds as the specification sizes them; the
+// T-CONTs left after the last group keep the largest maximum.
+function automatic void target_nested_maxima(int weights[int], int guaranteed, int room,
+                                             output int maxima[int]);
+  int count = env.cfg.num_tcont;
+  int keep = (count >= 256) ? 4 : 2;
+  int first = 0;
+  int weight_sum = 0;
+  int offered = 0;
+  maxima.delete();
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    maxima[alloc_id] = WordMax;
+    weight_sum += weights[alloc_id];
+  end
+  for (int round = 1; round <= env.cfg.max_rounds; round++) begin
+    int left = count - first;
+    int group = left - left / keep;
+    int quantum = (room + weight_sum - 1) / weight_sum;
+    if (quantum < MinGrantReset) quantum = MinGrantReset;
+    if (left / keep == 0) group = left - 1;
+    for (int alloc_id = first; alloc_id < count; alloc_id++) begin
+      int weight = weights[alloc_id];
+      if (alloc_id < first + group) begin
+        maxima[alloc_id] = guaranteed + weight * (offered + 1);
+        room -= weight;
+        weight_sum -= weight;
+      end else room -= weight * quantum;
+    end
+    offered += quantum;
+    first += group;
+    env.check(room > 0, $sformatf("nested maxima: round %0d would use up the room", round));
+  end
+endfunction
+
+// Weights 1 to 16, maxima of 10, 40, 150 and 600 words or none, and an assured word or three so
+// that every T-CONT opens its burst and spends its DBRu before the surplus rounds. Most of the
+// weight sits at the two lowest maxima.
+task automatic target_mixed_provision(output int weights[int], output int maxima[int],
+                                      output int assured[int]);
+  int levels[5] = '{10, 40, 150, 600, WordMax};
+  int low_weight = 0;
+  int weight_sum = 0;
+  weights.delete();
+  maxima.delete();
+  assured.delete();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, 8 * (profile + 1));
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    int pick = $urandom_range(99, 0);
+    int level = (pick < 35) ? 0 : (pick < 60) ? 1 : (pick < 75) ? 2 : (pick < 85) ? 3 : 4;
+    weights[alloc_id] = $urandom_range(16, 1);
+    maxima[alloc_id]  = levels[level];
+    assured[alloc_id] = $urandom_range(3, 1);
+    weight_sum += weights[alloc_id];
+    if (level < 2) low_weight += weights[alloc_id];
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, assured[alloc_id] << 8,
+                  maxima[alloc_id], weights[alloc_id]);
+  end
+  env.commit();
+  env.check(2 * low_weight > weight_sum, $sformatf(
+            "only %0d of the weight %0d is capped at 10 or 40 words", low_weight, weight_sum));
+endtask
+
+// Surplus of every T-CONT over `frames` overloaded maps against its max-min fair share. The
+// share of each map is the water filling of the room that the configuration leaves once every
+// T-CONT has its burst, DBRu and assured words, with caps of min(demand, maximum) less the
+// assured words. One quantum of a T-CONT is its weight times the largest round quantum of the
+// model in those maps. With `quiet` set, quiet windows shorten some of the maps.
+task automatic target_fairness(string figure, int frames, int weights[int], int maxima[int],
+                               int assured[int], bit quiet);
+  int count = env.cfg.num_tcont;
+  longint measured[int];
+  real share[int];
+  int largest = 0;
+  int short_maps = 0;
+  real worst = 0.0;
+  real worst_words = 0.0;
+  int worst_alloc_id = -1;
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    measured[alloc_id] = 0;
+    share[alloc_id] = 0.0;
+  end
+
+  for (int frame = 0; frame < frames; frame++) begin
+    int data[int];
+    int caps[int];
+    real shares[int];
+    int unsigned shown;
+    int room;
+    longint total_caps = 0;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable) begin
+      env.error($sformatf("map of frame %0d did not end normally", env.open_map.frame));
+      env.run_frames(1);
+      continue;
+    end
+    if (quiet && frame % 16 == 4)
+      env.quiet_port(2 + frame % 3, env.cfg.frame_words / (3 + frame % 5));
+
+    env.read(RegQuantum, shown);
+    env.check(shown == env.model.quantum(), $sformatf(
+              "QUANTUM %0d, the model's round-1 quantum %0d", shown, env.model.quantum()));
+    if (env.model.largest_quantum() > largest) largest = env.model.largest_quantum();
+
+    // The room of this map and every T-CONT's cap
+    room = target_room(env.quiet_prefix((env.open_map.frame + 1) % 65536));
+    target_data_of(env.open_map, data);
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+      int demand = env.model.demand_for_invariant(alloc_id);
+      int cap = (demand < maxima[alloc_id]) ? demand : maxima[alloc_id];
+      cap -= assured[alloc_id];
+      caps[alloc_id] = (cap > 0) ? cap : 0;
+      total_caps += caps[alloc_id];
+      room -= assured[alloc_id];
+      if (!data.exists(alloc_id)) begin
+        env.error($sformatf(
+                  "Alloc-ID %0d has no allocation in the map of frame %0d, so the room is not known",
+                  alloc_id,
+                  env.open_map.frame
+                  ));
+        data[alloc_id] = 0;
+      end
+      measured[alloc_id] += data[alloc_id] - assured[alloc_id];
+    end
+    if (total_caps <= room) short_maps++;
+    target_water_fill(caps, weights, room, shares);
+    foreach (shares[alloc_id]) share[alloc_id] += shares[alloc_id];
+    env.run_frames(1);
+  end
+
+  foreach (measured[alloc_id]) begin
+    real words = (measured[alloc_id] > share[alloc_id]) ? measured[alloc_id] - share[alloc_id] :
+        share[alloc_id] - measured[alloc_id];
+    real quanta = (largest > 0) ? words / (weights[alloc_id] * largest) : 0.0;
+    if (quanta > worst) begin
+      worst = quanta;
+      worst_words = words;
+      worst_alloc_id = alloc_id;
+    end
+  end
+
+  $display(
+      "FIGURE %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, %0.1f words, largest round quantum %0d, %0d maps)",
+      figure, worst, worst_alloc_id, worst_alloc_id < 0 ? 0 : weights[worst_alloc_id],
+      worst_alloc_id < 0 ? 0 : maxima[worst_alloc_id], worst_words, largest, frames);
+  if (worst_alloc_id >= 0) begin
+    $display("%s: Alloc-ID %0d got %0d surplus words, share %0.1f", figure, worst_alloc_id,
+             measured[worst_alloc_id], share[worst_alloc_id]);
+  end
+  env.check(largest > 0, "no surplus round in overload");
+  env.check(
+      short_maps == 0, $sformatf(
+      "%0d of the %0d maps had room for every cap, so they were not overloaded", short_maps, frames
+      ));
+  env.check(worst <= TargetFairnessQuanta, $sformatf(
+            "Alloc-ID %0d is %0.2f quanta from its max-min fair share, target %0.1f",
+            worst_alloc_id,
+            worst,
+            TargetFairnessQuanta
+            ));
+endtask
+
+// Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
+// QUANTUM read in each. With `worked` set the rounds must be those of the worked case.
+task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
+                                   inout int measured);
+  for (int index = 0; index < maps; index++) begin
+    int unsigned shown;
+    int rounds;
+    int first;
+    int second;
+    real fill;
+    env.wait_map_done();
+    rounds = env.model.rounds_run();
+    first  = env.model.quantum();
+    second = env.model.round_quantum(2);
+    env.read(RegQuantum, shown);
+    env.check(shown == first, $sformatf("QUANTUM %0d, the model's round-1 quantum %0d", shown, first
+              ));
+    if (worked) begin
+      env.check(rounds == 2 && first == 38 && (second == 696 || second == 697), $sformatf(
+                "%s: %0d rounds with quanta %0d and %0d, the worked case has 38 and 696",
+                label,
+                rounds,
+                first,
+                second
+                ));
+    end
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
+    end else begin
+      fill = target_fill(env.open_map);
+      if (env.verbose) begin
+        $display("%s: map of frame %0d fills %0.3f%%, quanta %0d %0d %0d %0d", label,
+                 env.open_map.frame, fill, first, second, env.model.round_quantum(3),
+                 env.model.round_quantum(4));
+      end
+      if (fill < lowest) lowest = fill;
+      measured++;
+    end
+    env.run_frames(1);
+  end
+endtask
+
 // Every T-CONT backlogged, a commit pending at each measured strobe and the
 // densest intake: the map must end within 30,000 cycles
-task automatic worst_case_run(string figure, int capped);
+task automatic worst_case_run(string figure, bit nested);
   int count = env.cfg.num_tcont;
   int highest = 0;
   int measured = 0;
+  int maxima[int];
   env.cfg.watchdog_cycles = 30 * longint'(env.cfg.frame_words);
   env.start();
   target_provision(count, 4, 8, 4, 8);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) maxima[alloc_id] = WordMax;
 
-  // Capped T-CONTs drop out after one surplus visit, so the rounds sweep on without filling
-  for (int alloc_id = 0; alloc_id < capped; alloc_id++) begin
-    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, 14,
-                  1 + alloc_id % 4);
+  // Nested maxima keep every surplus round short of the room, so all of them sweep every slot.
+  // Round 1 starts after the fixed and assured sweeps have charged 12 words, a DBRu and the
+  // overheads of every burst.
+  if (nested) begin
+    int weights[int];
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) weights[alloc_id] = 1 + alloc_id % 4;
+    target_nested_maxima(weights, 12, target_room(0) - 12 * count, maxima);
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+      if (maxima[alloc_id] == WordMax) continue;
+      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8,
+                    maxima[alloc_id], weights[alloc_id]);
+    end
+    env.commit();
   end
-  if (capped > 0) env.commit();
   for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(6);
 
@@ -82,8 +359,8 @@ task automatic worst_case_run(string figure, int capped);
 
     // A commit waiting for the next strobe, with one real change
     env.wait_map_done();
-    env.tcont_set(frame, frame % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8,
-                  frame < capped ? 14 : WordMax, 1 + (frame + 1) % 4);
+    env.tcont_set(frame, frame % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, maxima[frame],
+                  1 + (frame + 1) % 4);
     env.commit();
     env.run_frames(1);
     target_dense_intake(count);
@@ -96,6 +373,14 @@ task automatic worst_case_run(string figure, int capped);
                 env.open_map.status
                 ));
       continue;
+    end
+    if (nested) begin
+      env.check(env.model.rounds_run() == env.cfg.max_rounds, $sformatf(
+                "map of frame %0d ran %0d surplus rounds, the population is built for %0d",
+                env.open_map.frame,
+                env.model.rounds_run(),
+                env.cfg.max_rounds
+                ));
     end
     env.read_map_cycles(last, register_highest);
     env.check(last == env.open_map.done_cycle, $sformatf(
@@ -118,10 +403,9 @@ task automatic test_worst_case();
   worst_case_run("worst_case", 0);
 endtask
 
-// The same with all but 24 T-CONTs capped a few words above their guarantee, so that all four
-// surplus rounds sweep every slot
+// The same with nested maxima, so that all four surplus rounds sweep every slot
 task automatic test_worst_rounds();
-  worst_case_run("worst_rounds", env.cfg.num_tcont - 24);
+  worst_case_run("worst_rounds", 1);
 endtask
 
 // Overload with quiet windows: the grants fill the words left by overheads
@@ -280,93 +564,130 @@ task automatic test_guarantee_delay();
             ));
 endtask
 
-// 64 overloaded frames: each T-CONT's surplus within one quantum of its
-// weighted share. Every T-CONT is backlogged and uncapped, so each one is in
-// the weight sum W of every round 1. We add up the surplus words of all
-// T-CONTs over the 64 maps, and the share of a T-CONT of weight w is that
-// total times w / W. One quantum of the T-CONT is w times the round-1
-// quantum, which the model gives for each pass and the block must show in
-// QUANTUM.
+// 64 overloaded frames of backlogged, uncapped T-CONTs of weights 1 to 3, every one polled in
+// each fixed sweep: each T-CONT's surplus within one quantum of its max-min fair share
 task automatic test_fairness64();
   int count = env.cfg.num_tcont;
-  int weights = 3;
-  int frames = 64;
-  longint surplus[int];
-  longint total = 0;
-  int quantum = -1;
-  real worst = 0.0;
-  real worst_words = 0.0;
-  int worst_alloc_id = -1;
-  int weight_sum = 0;
-  int short_frames = 0;
-  env.cfg.watchdog_cycles = (frames + 24) * longint'(env.cfg.frame_words);
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
   env.start();
   env.param_set(ParamPollInterval, 1);
-  target_provision(count, 0, 0, weights, 4);
+  target_provision(count, 0, 0, 3, 4);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     env.traffic(alloc_id, TrafficBacklog, 0);
-    surplus[alloc_id] = 0;
-    weight_sum += 1 + alloc_id % weights;
+    weights[alloc_id] = 1 + alloc_id % 3;
+    maxima[alloc_id]  = WordMax;
+    assured[alloc_id] = 0;
   end
   env.run_frames(8);
+  target_fairness("fairness64", 64, weights, maxima, assured, 0);
+endtask
 
-  for (int frame = 0; frame < frames; frame++) begin
-    int data[int];
-    int unsigned shown;
-    bit overloaded = 1;
-    env.wait_map_done();
-    if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable)
-      env.error($sformatf("map of frame %0d did not end normally", env.open_map.frame));
+// Overload of mixed maxima. First the worked case of the surplus rounds at full size: 1,000
+// T-CONTs capped at 10 words and 24 uncapped, weight 1, overhead 40, no guarantee. Then weights
+// 1 to 16 with maxima mostly low, under quiet windows.
+task automatic test_overload_mixed();
+  int count = env.cfg.num_tcont;
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  real lowest = 100.0;
+  int measured = 0;
+  int first_frame;
+  bit worked = (count == 1024 && env.cfg.num_onu == 256 && env.cfg.frame_words == 38880);
+  env.cfg.watchdog_cycles = 60 * longint'(env.cfg.frame_words);
+  env.start();
 
-    // Round-1 quantum of this pass
-    env.read(RegQuantum, shown);
-    env.check(shown == env.model.quantum(), $sformatf(
-              "QUANTUM %0d, the model's round-1 quantum %0d", shown, env.model.quantum()));
-    if (quantum < 0) quantum = env.model.quantum();
-    env.check(env.model.quantum() == quantum, $sformatf(
-              "round-1 quantum %0d changed from %0d in overload", env.model.quantum(), quantum));
-
-    // Surplus words; overloaded means every T-CONT is left with demand
-    target_data_of(env.open_map, data);
+  if (worked) begin
+    for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 40);
+    for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
     for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
-      int words = data.exists(alloc_id) ? data[alloc_id] : 0;
-      int extra = words - env.model.guaranteed_words(alloc_id);
-      surplus[alloc_id] += extra;
-      total += extra;
-      if (words >= env.model.demand_for_invariant(alloc_id)) overloaded = 0;
+      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0,
+                    alloc_id < 1000 ? 10 : 30000, 1);
+      env.traffic(alloc_id, TrafficBacklog, 0);
     end
-    if (!overloaded) short_frames++;
-    env.run_frames(1);
+    env.commit();
+    env.run_frames(14);
+
+    // Round 1 has Q = 38. Round 2 has Q = 696, or 697 when the slot cut in the frame before takes
+    // what it was owed alone in round 1, which is less than 38.
+    target_measure_fill("overload_mixed worked case", 8, 1, lowest, measured);
+  end else begin
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   end
 
-  foreach (surplus[alloc_id]) begin
-    int weight = 1 + alloc_id % weights;
-    real share = real'(total) * weight / weight_sum;
-    real words = (surplus[alloc_id] > share) ? surplus[alloc_id] - share : share - surplus[alloc_id];
-    real quanta = words / (weight * quantum);
-    if (quanta > worst) begin
-      worst = quanta;
-      worst_words = words;
-      worst_alloc_id = alloc_id;
-    end
-  end
+  // Mixed population, same T-CONTs and ONUs so their state carries over
+  env.wait_map_done();
+  target_mixed_provision(weights, maxima, assured);
+  env.run_frames(4);
+  first_frame = env.current_frame();
+  env.quiet_port(2, env.cfg.frame_words / 13);
+  env.quiet_port(5, env.cfg.frame_words / 2);
+  env.quiet_port(9, 12);
+  env.quiet_port(12, env.cfg.frame_words / 3);
+  env.wait_quiet_port();
+  target_measure_fill("overload_mixed", worked ? 16 : 24, 0, lowest, measured);
 
   $display(
-      "FIGURE fairness64: %0.2f quanta from the weighted share at worst (Alloc-ID %0d, weight %0d, %0.1f words, round-1 quantum %0d)",
-      worst, worst_alloc_id, 1 + worst_alloc_id % weights, worst_words, quantum);
-  env.check(quantum > 0, "no round-1 quantum in overload");
-  env.check(total > 0, "no surplus words in 64 overloaded frames");
-  env.check(short_frames == 0, $sformatf(
-            "%0d of the %0d frames left a T-CONT with no demand, so they were not overloaded",
-            short_frames,
-            frames
-            ));
-  env.check(worst <= TargetFairnessQuanta, $sformatf(
-            "Alloc-ID %0d is %0.2f quanta from its weighted share, target %0.1f",
-            worst_alloc_id,
-            worst,
-            TargetFairnessQuanta
-            ));
+      "FIGURE overload_mixed: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps",
+      lowest, measured);
+  env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
+endtask
+
+// The mixed population of overload_mixed over 64 overloaded frames, with quiet windows. The
+// plusarg +min_grant=N sets another minimum grant.
+task automatic test_fairness_mixed();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  int min_grant;
+  env.cfg.watchdog_cycles = (64 + 30) * longint'(env.cfg.frame_words);
+  env.start();
+  if ($value$plusargs("min_grant=%d", min_grant)) env.param_set(ParamMinGrant, min_grant);
+  target_mixed_provision(weights, maxima, assured);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++)
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  env.run_frames(16);
+  target_fairness("fairness_mixed", 64, weights, maxima, assured, 1);
+endtask
+
+// Maxima nested so that every surplus round stops most of the weight still in it: the rounds
+// run out before the room does
+task automatic test_overload_nested();
+  int count = env.cfg.num_tcont;
+  int weights[int];
+  int maxima[int];
+  real lowest = 100.0;
+  int measured = 0;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+
+  // Polled in every fixed sweep, so round 1 starts with every burst and DBRu charged
+  env.param_set(ParamPollInterval, 1);
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, 8 * (profile + 1));
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) weights[alloc_id] = 1;
+  target_nested_maxima(weights, 0, target_room(0), maxima);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, maxima[alloc_id],
+                  weights[alloc_id]);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+  env.run_frames(6);
+
+  target_measure_fill("overload_nested", 15, 0, lowest, measured);
+  $display(
+      "FIGURE overload_nested: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps, rounds %0d, largest round quantum %0d",
+      lowest, measured, env.model.rounds_run(), env.model.largest_quantum());
+  env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
 endtask
 
 task automatic run_target_test(string name, output bit matched);
@@ -377,6 +698,9 @@ task automatic run_target_test(string name, output bit matched);
     "overload_fill": test_overload_fill();
     "guarantee_delay": test_guarantee_delay();
     "fairness64": test_fairness64();
+    "overload_mixed": test_overload_mixed();
+    "fairness_mixed": test_fairness_mixed();
+    "overload_nested": test_overload_nested();
     default: matched = 0;
   endcase
 endtask

@@ -128,12 +128,12 @@ module tb;
 
     // Map 103. Age 1, demand 500 - h0 40 = 460. Fixed 40, assured
     // min(120, 420, 960) = 120, R = 38880 - 71 - 120 = 38689, W = 1,
-    // Q = ceil(38880 / 1) = 38880. Round 1 gives min(38880, 300, 840)
+    // Q = ceil(38689 / 1) = 38689. Round 1 gives min(38689, 300, 840)
     // = 300, which fits: data 460.
     model.strobe(102, OutcomeNormal);
     expect_maps(model, "report map 103", '{record(1029, 30, 461, 1, 0, 1)},
                 '{record(1029, 30, 41, 1, 0, 1)});
-    expect_value("report quantum 103", model.quantum(), 38880);
+    expect_value("report quantum 103", model.quantum(), 38689);
     expect_value("report surplus 103", model.surplus_words(1029), 300);
     expect_value("report demand 103", model.demand_for_invariant(1029), 460);
     expect_value("report resume 103", model.resume_pointer(), 6);
@@ -253,13 +253,13 @@ module tb;
     expect_value("quiet prefix 42", model.quiet_prefix(), 3950);
 
     // Map 43: the window is gone. Demand 200 - 45 = 155, assured 50,
-    // R = 4000 - 104 - 50 - 1 = 3845, Q = 4000, round 1 gives 105.
+    // R = 4000 - 104 - 50 - 1 = 3845, Q = 3845, round 1 gives 105.
     // Alloc-ID 21 was allocated last, so it leads the burst.
     model.strobe(42, OutcomeNormal);
     expect_maps(model, "quiet map 43",
                 '{record(21, 4, 156, 1, 0, 0), record(20, 160, 100, 0, 0, 0)},
                 '{record(20, 4, 100, 0, 0, 0)});
-    expect_value("quiet quantum 43", model.quantum(), 4000);
+    expect_value("quiet quantum 43", model.quantum(), 3845);
     expect_value("quiet prefix 43", model.quiet_prefix(), 0);
   endtask
 
@@ -434,26 +434,32 @@ module tb;
       expect_value("weights deficit 301", read_back[9], 16);
     end
 
-    // Map 302: demands 4500, 4000, 2516. Round 1 starts at the open slot 3,
-    // which gets its deficit of 16 alone (R 3983), then 1 gets 500 (R 3482)
-    // and 2 gets 1000 (R 2481). Round 2 with Q = 500 starts at slot 3 again:
-    // it wants 2500 and is cut to min(2481, 2484) = 2481, R = 0. Deficit
-    // 2500 - 2481 = 19. Slot 3 was allocated first, so it goes last.
+    // Map 302: demands 4500, 4000, 2516, Q = 500. Round 1 starts at the open
+    // slot 3, which gets its deficit of 16 alone (R 3983), then 1 gets 500
+    // (R 3482) and 2 gets 1000 (R 2481). Round 2 has Q = ceil(2481 / 8) = 311
+    // and starts at slot 3 again: it takes 1555 (R 926), then 1 takes 311
+    // (R 615), and 2 wants 622 and is cut to min(615, 606) = 606, R = 9.
+    // Deficit 622 - 606 = 16. Slot 3 was allocated first, so it goes last.
     model.strobe(301, OutcomeNormal);
     expect_maps(model, "weights map 302",
                 '{
-                    record(2, 0, 1001, 1, 0, 0),
-                    record(1, 1001, 501, 1, 0, 0),
-                    record(3, 1502, 2498, 1, 0, 0)
+                    record(2, 0, 1607, 1, 0, 0),
+                    record(1, 1607, 812, 1, 0, 0),
+                    record(3, 2419, 1572, 1, 0, 0)
                 },
                 no_records);
-    expect_value("weights resume 302", model.resume_pointer(), 3);
+    expect_value("weights quantum 302", model.quantum(), 500);
+    expect_value("weights round 2 quantum 302", model.round_quantum(2), 311);
+    expect_value("weights largest quantum 302", model.largest_quantum(), 500);
+    expect_value("weights resume 302", model.resume_pointer(), 2);
     expect_value("weights turn 302", model.resume_turn_open(), 1);
     begin
       int unsigned read_back[10];
       bit found;
+      model.read_tcont(2, read_back, found);
+      expect_value("weights deficit 302", read_back[9], 16);
       model.read_tcont(3, read_back, found);
-      expect_value("weights deficit 302", read_back[9], 19);
+      expect_value("weights open slot deficit 302", read_back[9], 0);
       expect_value("weights demand 302", read_back[8] & 'hFFFF, 2516);
     end
   endtask
@@ -470,21 +476,24 @@ module tb;
     model.status(9, 1, 9, 1, 100, 0, 1);
     model.status(9, 2, 9, 1, 5000, 0, 1);
 
-    // Map 11: W = 2, Q = 2000 for the whole pass. Alloc-ID 1 takes its 100
-    // (R 3899), 2 takes 2000 (R 1898) and stays in W. Round 2: Alloc-ID 2
-    // wants min(2000, 3000, 2000) = 2000 and is cut to the 1898 left.
-    // Deficit 2000 - 1898 = 102, and the resume pointer stays on slot 2.
+    // Map 11: W = 2, Q = 2000. Alloc-ID 1 takes its 100 (R 3899), 2 takes
+    // 2000 (R 1898) and stays in W. Round 2 has W = 1 and Q = 1898, all of
+    // the room: Alloc-ID 2 wants min(1898, 3000, 2000) = 1898 and takes it
+    // whole, so R = 0 ends the rounds with no cut and no deficit.
     model.strobe(10, OutcomeNormal);
     expect_maps(model, "second round map 11",
                 '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
     expect_value("second round quantum", model.quantum(), 2000);
-    expect_value("second round resume", model.resume_pointer(), 2);
-    expect_value("second round turn", model.resume_turn_open(), 1);
+    expect_value("second round quantum 2", model.round_quantum(2), 1898);
+    expect_value("second round quantum 3", model.round_quantum(3), 0);
+    expect_value("second round rounds", model.rounds_run(), 2);
+    expect_value("second round resume", model.resume_pointer(), 3);
+    expect_value("second round turn", model.resume_turn_open(), 0);
     begin
       int unsigned read_back[10];
       bit found;
       model.read_tcont(2, read_back, found);
-      expect_value("second round deficit", read_back[9], 102);
+      expect_value("second round deficit", read_back[9], 0);
     end
   endtask
 
@@ -503,33 +512,34 @@ module tb;
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.status(60, 2, 60, 1, 100, 0, 1);
 
-    // Map 62: R = 11, W = 1, Q = 4000. Alloc-ID 2 wants 100 with its DBRu
-    // and is cut: min(11 - 1, 100 - 16) = 10 is below 16, so nothing. The
-    // rounds end at slot 2 with the turn open and a deficit of 4000.
+    // Map 62: R = 11, W = 1, Q = max(11, 16) = 16. Alloc-ID 2 wants 16 with
+    // its DBRu and is cut: min(11 - 1, 16 - 16) = 0. The rounds end at slot 2
+    // with the turn open and a deficit of 16.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 62", read_back[9], 4000);
+    expect_value("minimum grant quantum 62", model.quantum(), 16);
+    expect_value("minimum grant deficit 62", read_back[9], 16);
     expect_value("minimum grant resume 62", model.resume_pointer(), 2);
     expect_value("minimum grant turn 62", model.resume_turn_open(), 1);
 
-    // Map 63: the open turn gives the deficit alone, 4000, and the same
-    // cut leaves it at 4000 instead of adding another quantum
+    // Map 63: the open turn gives the deficit alone, 16, and the same cut
+    // leaves it at 16 instead of adding another quantum
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 4000);
+    expect_value("minimum grant deficit 63", read_back[9], 16);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
-    // Still only 10 words of room, so no surplus; deficit 4000.
+    // Still only 10 words of room, so no surplus; deficit 16.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 4000);
+    expect_value("minimum grant deficit 64", read_back[9], 16);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
@@ -608,23 +618,23 @@ module tb;
     model.status(0, 9, 0, 1, 3000, 0, 1);
 
     // Map 2: demands 3000 and 3000, fixed 100 opens ONU 0, R = 3900.
-    // W = 3, Q = ceil(4000 / 3) = 1334. Slot 4 gets 2668 (R 1231). Slot 9
-    // wants 1334 with its DBRu and overhead 20 and is cut to
-    // min(1231 - 21, 1334 - 16) = 1210, R = 0. Deficit 1334 - 1210 = 124.
+    // W = 3, Q = ceil(3900 / 3) = 1300. Slot 4 gets 2600 (R 1299). Slot 9
+    // wants 1300 with its DBRu and overhead 20 and is cut to
+    // min(1299 - 21, 1300 - 16) = 1278, R = 0. Deficit 1300 - 1278 = 22.
     model.strobe(1, OutcomeNormal);
     expect_maps(model, "cut map 2",
                 '{
-                    record(4, 0, 2669, 1, 0, 0),
-                    record(20, 2669, 100, 0, 0, 0),
-                    record(9, 2789, 1211, 1, 0, 1)
+                    record(4, 0, 2601, 1, 0, 0),
+                    record(20, 2601, 100, 0, 0, 0),
+                    record(9, 2721, 1279, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 2", model.quantum(), 1334);
+    expect_value("cut quantum 2", model.quantum(), 1300);
     expect_value("cut resume 2", model.resume_pointer(), 9);
     expect_value("cut turn 2", model.resume_turn_open(), 1);
-    expect_value("cut surplus 2", model.surplus_words(9), 1210);
+    expect_value("cut surplus 2", model.surplus_words(9), 1278);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 2", read_back[9], 124);
+    expect_value("cut deficit 2", read_back[9], 22);
 
     // Map 3: a quiet window of 3950 words refuses the fixed grant, so no
     // surplus round runs and the turn stays open
@@ -633,52 +643,105 @@ module tb;
     expect_maps(model, "cut map 3", no_records, no_records);
     expect_value("cut shortfall 3", model.shortfall(), 1);
     expect_value("cut quantum 3", model.quantum(), 0);
+    expect_value("cut largest quantum 3", model.largest_quantum(), 0);
     expect_value("cut resume 3", model.resume_pointer(), 9);
     expect_value("cut turn 3", model.resume_turn_open(), 1);
 
-    // Map 4: new reports of 3000 each with h0 = 0, R = 3900 after the fixed
-    // grant. Round 1 starts at the open slot 9, which gets its deficit of
-    // 124 alone (R 3755). Slot 4 gets 2668 (R 1086). Round 2, Q = 1334:
-    // slot 9 wants 1334 and is cut to 1086, R = 0, deficit 248.
-    model.status(2, 4, 2, 1, 3000, 0, 1);
+    // Map 4: new reports of 4000 and 3000 with h0 = 0, R = 3900 after the
+    // fixed grant, Q = 1300. Round 1 starts at the open slot 9, which gets its
+    // deficit of 22 alone (R 3857). Slot 4 gets 2600 (R 1256). Round 2 has
+    // Q = ceil(1256 / 3) = 419 and starts at slot 5: slot 9 takes 419
+    // (R 837), and slot 4 wants 838 and is cut to 822, R = 15, deficit 16.
+    model.status(2, 4, 2, 1, 4000, 0, 1);
     model.status(2, 9, 2, 1, 3000, 0, 1);
     model.strobe(3, OutcomeNormal);
     expect_maps(model, "cut map 4",
                 '{
-                    record(4, 0, 2669, 1, 0, 0),
-                    record(20, 2669, 100, 0, 0, 0),
-                    record(9, 2789, 1211, 1, 0, 1)
+                    record(4, 0, 3423, 1, 0, 0),
+                    record(20, 3423, 100, 0, 0, 0),
+                    record(9, 3543, 442, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut surplus 4", model.surplus_words(9), 1210);
-    expect_value("cut resume 4", model.resume_pointer(), 9);
+    expect_value("cut quantum 4", model.quantum(), 1300);
+    expect_value("cut round 2 quantum 4", model.round_quantum(2), 419);
+    expect_value("cut largest quantum 4", model.largest_quantum(), 1300);
+    expect_value("cut surplus 4", model.surplus_words(9), 441);
+    expect_value("cut resume 4", model.resume_pointer(), 4);
     expect_value("cut turn 4", model.resume_turn_open(), 1);
+    model.read_tcont(4, read_back, found);
+    expect_value("cut deficit 4", read_back[9], 16);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 4", read_back[9], 248);
+    expect_value("cut served deficit 4", read_back[9], 0);
 
-    // Slot 9 goes to Alloc-ID 73 on the same ONU. The commit resets its
-    // state, deficit included, and leaves the record of Alloc-ID 9 stored,
+    // Slot 4 goes to Alloc-ID 68 on the same ONU. The commit resets its
+    // state, deficit included, and leaves the record of Alloc-ID 4 stored,
     // to be dropped as unprovisioned.
     model.status(3, 4, 3, 1, 3000, 0, 1);
     model.status(3, 9, 3, 1, 3000, 0, 1);
-    push(model, 3, OpTcontDel, 9);
+    push(model, 3, OpTcontDel, 4);
     push(model, 3, OpCommit);
-    tcont_set(model, 3, 73, 1, SourceReport, 0, 0, 0, 4000, 1);
+    tcont_set(model, 3, 68, 0, SourceReport, 0, 0, 0, 4000, 2);
     push(model, 3, OpCommit);
 
-    // Map 5: slot 4 reports 3000, less h0 2668 gives 332, and it is the
-    // only one in W, so Q = 4000. Slot 9 has no demand, so the open turn
-    // passes with nothing, and slot 4 takes its 332 whole. The turn is
-    // closed and the pointer moves on to slot 5.
+    // Map 5: slot 9 reports 3000, less h0 441 gives 2559, and it is the only
+    // one in W, so Q = 3900. Slot 4 has no demand, so the open turn passes
+    // with nothing, and slot 9 takes its 2559 whole. The turn is closed and
+    // the pointer moves on to slot 10.
     model.strobe(4, OutcomeNormal);
-    expect_maps(model, "cut map 5", '{record(4, 0, 333, 1, 0, 0), record(20, 333, 100, 0, 0, 0)},
+    expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 2560, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
+    expect_value("cut quantum 5", model.quantum(), 3900);
+    expect_value("cut rounds 5", model.rounds_run(), 1);
     expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
-    expect_value("cut resume 5", model.resume_pointer(), 5);
+    expect_value("cut resume 5", model.resume_pointer(), 10);
     expect_value("cut turn 5", model.resume_turn_open(), 0);
-    model.read_tcont(73, read_back, found);
+    model.read_tcont(68, read_back, found);
     expect_value("cut renewed slot", read_back[8], 0);
     expect_value("cut renewed deficit", read_back[9], 0);
+  endtask
+
+  // The worked case of the surplus rounds at full size: 1,000 T-CONTs capped at 10 words and 24
+  // uncapped, all of weight 1, 256 bursts of 40 overhead words
+  task automatic water_fill();
+    olv_model model = new(FullTconts, FullOnus, FullFrame, 4, 4, 4, 8, 0);
+    model_rec_t expected[$];
+    int cursor = 0;
+
+    for (int profile = 0; profile < 4; profile++) push(model, 0, OpProfileSet, profile, 40);
+    for (int onu = 0; onu < FullOnus; onu++) onu_set(model, 0, onu, onu % 4, 1);
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      tcont_set(model, 0, alloc_id, alloc_id % FullOnus, SourceReport, 0, 0, 0,
+                alloc_id < 1000 ? 10 : 30000, 1);
+    push(model, 0, OpParamSet, 1, 255);
+    push(model, 0, OpCommit);
+    model.strobe(0, OutcomeNone);
+    expect_maps(model, "water fill map 1", no_records, no_records);
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      model.status(0, alloc_id, 0, 1, 60000, 0, 1);
+
+    // Map 2: round 1 has Q = ceil(38880 / 1024) = 38 and leaves 16,704 words
+    // to the 24 uncapped T-CONTs. Round 2 has Q = 696 and fills the frame.
+    // Round 1 opens the bursts in slot order, so each lists its T-CONTs from
+    // the highest slot down.
+    model.strobe(1, OutcomeNormal);
+    for (int onu = 0; onu < FullOnus; onu++) begin
+      cursor += 40;
+      for (int alloc_id = onu + 768; alloc_id >= 0; alloc_id -= 256) begin
+        int grant = (alloc_id < 1000 ? 10 : 38 + 696) + 1;
+        expected.push_back(record(alloc_id, cursor, grant, 1, 0, onu % 4));
+        cursor += grant;
+      end
+    end
+    expect_maps(model, "water fill map 2", expected, no_records);
+    expect_value("water fill end", cursor, FullFrame);
+    expect_value("water fill rounds", model.rounds_run(), 2);
+    expect_value("water fill quantum", model.quantum(), 38);
+    expect_value("water fill round 2 quantum", model.round_quantum(2), 696);
+    expect_value("water fill largest quantum", model.largest_quantum(), 696);
+    expect_value("water fill capped surplus", model.surplus_words(999), 10);
+    expect_value("water fill uncapped surplus", model.surplus_words(1000), 734);
+    expect_value("water fill resume", model.resume_pointer(), 0);
+    expect_value("water fill turn", model.resume_turn_open(), 0);
   endtask
 
   // Maps lost at the deadline and to an early strobe, small configuration
@@ -877,6 +940,7 @@ module tb;
     second_round();
     minimum_grant();
     cut_turn();
+    water_fill();
     map_loss();
     ploam_strobe();
     hints();
