@@ -148,21 +148,32 @@ ONU in a map points at itself to mark the tail.
 Surplus rounds
 --------------
 
-``olv_sp`` divides the frame length by the weight sum of round 1 with a sequential restoring
-divider (one quotient bit per cycle), and every round of the pass uses that one quantum. It starts
-each round at the resume pointer, and after each round decides from the room and the new weight
-sum whether another one runs. The sweep engine ends the rounds at the first slot that the room
-cuts: the resume pointer stays on that slot, and its turn stays open, so that the next pass serves
-its remaining deficit before anyone gets a new quantum. A cut always leaves at least one minimum
-grant owed, so the open turn never has to grant less than the minimum grant. Only a commit that
-raises the minimum grant after the cut can leave the deficit below it, and the slot then takes an
-ordinary turn.
+``olv_sp`` sizes every fresh surplus round when it starts. It latches the room, the weight sum
+and the pending extras that the previous sweep left (for round 1, those of the assured sweep or of
+a finishing round) and divides ceil((R - E) / W) with a sequential restoring divider, one
+quotient bit per cycle, so a round starts 18 cycles after the sweep before it. The sweep engine
+gathers E next to the weight sum: a flag per ONU, cleared at the start of each sweep, makes sure an
+ONU's overhead is counted once. Without E the first round of an overloaded frame needs about a
+third more room than the frame has, because the burst overheads come on top of the quanta.
 
-We got here in three steps, each forced by a failing fairness test. With the quantum sized from
-the room left and the pointer moved past the cut slot, a slot near the end of the ring was cut
-every frame and its deficit was never served. Keeping the pointer on the cut slot but adding a
-fresh quantum to its deficit let the cut slots run ahead. And a per-round quantum gave whichever
-slot opened round 2 a larger share every frame. The measured deviation is in the README.
+Every round visits the slots in index order. When the room stops a round before its last slot,
+the unit keeps the round's quantum and an unfinished flag, and the next pass that runs surplus
+rounds starts with a finishing round: one cycle after the phase starts, with the saved quantum
+and no division. That sweep still reads every slot from 0. It passes over the slots below the
+resume pointer (no grant, no deficit change) but counts them in the next weight sum, and it serves
+the open turn at the pointer. Fresh rounds then start from slot 0, and only the first of them
+offers probes and sets QUANTUM. A round is counted as unfinished from its launch until the sweep
+reports that it reached slot N-1, so a round cut off by an abandon is finished in the next pass.
+
+We got here in four steps, each forced by a failing test. One quantum per pass, sized from the
+frame, filled half the frame when most of the weight was capped at low maxima (overload_mixed).
+Sizing each round from the room left filled it, but a cut slot's open turn then took the
+remainder of a small later-round turn in place of a whole round-1 turn, and the slots near the
+cut fell several quanta behind (``sp_fair``, fairness64 at small size). Finishing the cut round
+first gives every slot exactly one visit per round whichever pass the round ends in. The pending
+extras keep the first round of a frame inside the frame whenever the quantum is not raised to the
+minimum grant, so that a T-CONT capped by a per-frame maximum is visited in every frame. The
+measured deviations, and the case that still misses, are in the README and the known issues.
 
 Packer and emitter
 ------------------
@@ -202,10 +213,11 @@ The plan's slot interlock for read-modify-write requesters was dropped, because 
 leaves every lane with one writer per phase. Hints became blind writes into per-target lanes for
 the same reason, and they take priority over the phase engine so that a hint is always stored
 before the pass of its target map. Credits keep only their fraction between frames, so that
-banked credit never takes room from another T-CONT's current guarantee. All four surplus rounds
-use the weighted quantum of round 1, because an unweighted last round hands the remaining room to
-whichever T-CONT comes first. Probes for idle monitor-sourced T-CONTs moved from the fixed sweep to the
-first surplus round, so that they never displace a guarantee. A report-sourced T-CONT that still
+banked credit never takes room from another T-CONT's current guarantee. Every surplus round has
+its own weighted quantum, because an unweighted last round hands the remaining room to whichever
+T-CONT comes first, and one quantum per pass cannot fill a frame whose weight is mostly capped.
+Probes for idle monitor-sourced T-CONTs moved from the fixed sweep to the first fresh surplus
+round, so that they never displace a guarantee. A report-sourced T-CONT that still
 has demand is polled when its report is two frames old, so that a fresh report arrives before the
 old one ages out. The frame number is loaded from the framer at every strobe, so a reset of the
 block alone does not shift it.

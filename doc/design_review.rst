@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by reviewers who had only the requirements and
 the plan, and who worked concrete cases through it. A second set of cases came later from a
 reading of the plan against the requirements. Each case below held against the plan; the fix is
-in the specification and the RTL, and the last column names the test or run that covers it.
+in the specification and the RTL, and the last column names the test or run that covers it. The
+last rows come from a code review of the first release and from the tests written for it.
 Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
@@ -181,3 +182,36 @@ The other three were gaps in the specification, which now settles them.
      - low
      - The specification names all of this state. None of it breaks an invariant.
      - ``stress_random`` with ``+sweep_deadline``
+   * - Under overload with most of the weight capped at low maxima, four rounds of one quantum
+       sized from the frame granted about half the room (1,000 T-CONTs capped at 10 words, 24
+       uncapped, all of weight 1).
+     - high
+     - Every fresh round is sized from the room, weight sum and pending extras at its start
+       (water filling), so the second round shares what the capped T-CONTs left.
+     - ``overload_mixed``, ``sp_size`` unit test
+   * - With a quantum per round, the cut slot's open turn took the rest of a small later-round
+       turn in place of a whole round-1 turn, and the slots near the cut fell several quanta
+       behind their share.
+     - high
+     - A round that the room stops is finished first in the next pass, at its own quantum, and
+       fresh rounds start from slot 0, so every slot gets one visit per round.
+     - ``sp_fair`` unit test, ``fairness64`` (sr and sr_small), ``round_caps``
+   * - A fresh round sized without the overheads and DBRu words of its first allocations needed
+       about a third more room than the frame, so a T-CONT capped by a per-frame maximum got its
+       cap only in the frames the round reached it.
+     - medium
+     - The sweep that builds the weight sum also gathers the pending extras, and the quantum is
+       sized from the room less them. The case where the minimum grant raises the quantum is
+       still open (known issues).
+     - ``fairness_mixed`` (listed as known), ``sweep_basic`` unit test
+   * - Immediate checks in the combinational grant, stage, fixed, assured and demand logic, and
+       the reset synchronizer's checks, fired from a random start before reset.
+     - low
+     - The checks are clocked and held off in reset; the synchronizer's are armed once a reset
+       has taken effect. Coverage runs the random-start tests from random contents.
+     - ``+random_init`` lines of the regression, in ``make test`` and ``make coverage``
+   * - The top level had no assertions for the port rules.
+     - low
+     - Seventeen assertions at the end of ``olv_dba`` cover the record, quiet and hint
+       handshakes, the map pulses and counts, ports closed in reset and the interrupt.
+     - every top-level test; each assertion was seen to fire on a planted break
