@@ -684,13 +684,14 @@ before), in slot order. A slot that joins W adds one DBRu word if it is report-s
 no allocation yet in this map, and the first slot of an ONU to join W while that ONU's burst is
 not open adds the overhead of the ONU's live profile, plus 12 words if the ONU has a PLOAMu
 request pending. E can count an ONU whose burst a later slot of the same sweep opens, which only
-makes Q smaller. After a round that reached slot N-1 every slot of W has an allocation, so E is
-0 for the rounds after it.
+makes Q smaller. After a fresh round that reached slot N-1 every slot of W has an allocation,
+so E is 0 for the rounds after it.
 
 A round that the room stops before its last slot is unfinished, and the next pass that runs
 surplus rounds finishes it before anything else: its first round visits only the slots from the
-resume pointer P to N-1, with the quantum of the unfinished round. Slots below P are passed over
-in that round (no grant, no change to their deficit). Every fresh round then starts from slot 0.
+resume pointer P to N-1, with the quantum of the unfinished round (or G, if a commit has since
+raised G above it). Slots below P are passed over in that round (no grant, no change to their
+deficit). Every fresh round then starts from slot 0.
 So each round, whichever pass it ends in, gives every slot exactly one visit at that round's
 quantum, and a slot that the room cut loses no visit to a slot that came earlier in the ring.
 Round r+1 runs when round r reached slot N-1 and ended with W above 0 and R above 0, and at most
@@ -726,7 +727,7 @@ For each visited eligible slot, with its data words so far x, demand D and maxim
 * Otherwise the deficit becomes 0.
 
 The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
-unless that happened with the grant to slot N-1. A pass that ends this way, or by a cut, leaves
+unless that happened at slot N-1. A pass that ends this way, or by a cut, leaves
 its round unfinished with P on the first slot not fully served, so the slot that the room cut is
 served first next time from what it was owed, and no slot gathers allowance in a round that has
 no room left for it. The turn is open from the cut until the finishing round visits the slot.
