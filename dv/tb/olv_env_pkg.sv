@@ -71,6 +71,7 @@ package olv_env_pkg;
   localparam int NumProfileFields = 4;
   localparam int DbruWord = 1;
   localparam int ResumeTurnOpenBit = 16;
+  localparam int ResumeUnfinishedBit = 17;
 
   // Sizes of the block and knobs of one test
   class olv_test_cfg;
@@ -866,8 +867,8 @@ package olv_env_pkg;
       if (status == 1 && deadline_aborted) error("normal map_done after map_abort");
       if (status == 2 && !deadline_aborted) error("fallback map_done without a deadline abort");
       if (status == 1 && offset > open_map.deadline) begin
-        error($sformatf(
-              "map_done in cycle %0d, after the deadline %0d", offset, open_map.deadline));
+        error($sformatf("map_done in cycle %0d, after the deadline %0d", offset, open_map.deadline
+              ));
       end
       open_map.status = status;
       open_map.done_cycle = offset;
@@ -1577,7 +1578,8 @@ package olv_env_pkg;
     endtask
 
     // After a fallback map or a pass the model cannot predict, the surplus state depends on cycle
-    // timing, so we copy the deficits, the resume pointer and its open turn into the model
+    // timing, so we copy the deficits, the resume pointer, its open turn and the unfinished round
+    // into the model
     task resync_deficits();
       int unsigned value;
       int unsigned status;
@@ -1604,8 +1606,7 @@ package olv_env_pkg;
         return;
       end
       read(RegResume, value);
-      model.set_resume(value[SlotW-1:0]);
-      model.set_turn_open(value[ResumeTurnOpenBit]);
+      model.resync_surplus(value[SlotW-1:0], value[ResumeTurnOpenBit], value[ResumeUnfinishedBit]);
       foreach (population.tconts[alloc_id]) begin
         command(OpReadTcont, alloc_id, args[1], args[2], args[3], pslverr);
         do read(RegStatus, status); while (!status[StatusReadDone]);

@@ -193,8 +193,11 @@ package olv_model_pkg;
     bit read_done;
     int resume;
     bit turn_open;
+    bit unfinished;
+    int unfinished_quantum;
     int latest_quantum;
     int latest_quanta[$];
+    bit latest_finishing;
     int latest_outcome;
     int current_frame;
 
@@ -209,6 +212,7 @@ package olv_model_pkg;
     int room;
     int quiet_prefix_words;
     int weight_sum;
+    int pending_extras;
     bit pass_shortfall;
     bit onu_open[];
     bit onu_open_fixed[];
@@ -225,6 +229,8 @@ package olv_model_pkg;
     model_slot_t fixed_state[];
     int fixed_resume;
     bit fixed_turn_open;
+    bit fixed_unfinished;
+    int fixed_unfinished_quantum;
     model_event_t rolled_back[$];
     model_event_t restored_hints[$];
 
@@ -323,8 +329,11 @@ package olv_model_pkg;
       read_done = 0;
       resume = 0;
       turn_open = 0;
+      unfinished = 0;
+      unfinished_quantum = 0;
       latest_quantum = 0;
       latest_quanta.delete();
+      latest_finishing = 0;
       latest_outcome = OutcomeNone;
       current_frame = 0;
       started = 0;
@@ -761,8 +770,11 @@ package olv_model_pkg;
       slot_state = fixed_state;
       resume = fixed_resume;
       turn_open = fixed_turn_open;
+      unfinished = fixed_unfinished;
+      unfinished_quantum = fixed_unfinished_quantum;
       latest_quantum = 0;
       latest_quanta.delete();
+      latest_finishing = 0;
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_hint_t stored = pass_hint[slot];
         int store = stored.target % HintStores;
@@ -831,6 +843,7 @@ package olv_model_pkg;
       quiet_prefix_words = quiet_prefix_of(map_frame);
       room = frame_words - quiet_prefix_words;
       weight_sum = 0;
+      pending_extras = 0;
       pass_shortfall = 0;
       first_allocations.delete();
       pass_events.delete();
@@ -858,6 +871,8 @@ package olv_model_pkg;
       fixed_state = slot_state;
       fixed_resume = resume;
       fixed_turn_open = turn_open;
+      fixed_unfinished = unfinished;
+      fixed_unfinished_quantum = unfinished_quantum;
       assured_sweep();
       for (int slot = 0; slot < num_tcont; slot++)
       slot_state[slot].guaranteed = slot_state[slot].grant;
@@ -1025,6 +1040,7 @@ package olv_model_pkg;
     // Assured sweep
 
     function void assured_sweep();
+      bit counted[] = new[num_onu];
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_tcont_conf_t conf = live_tcont[slot];
 
@@ -1069,10 +1085,8 @@ package olv_model_pkg;
               count_assured(CntShortfall, slot);
             end
           end
-          granted = slot_state[slot].grant;
-          if (conf.weight > 0 && slot_state[slot].demand > granted && conf.max_words > granted)
-            weight_sum += conf.weight;
         end
+        join_weight(slot, weight_sum, pending_extras, counted);
       end
     endfunction
 
@@ -1083,43 +1097,94 @@ package olv_model_pkg;
       return latest_rounds;
     endfunction
 
+    // A slot joins W while its demand and maximum both exceed its data words. The extras that
+    // its first allocation will cost count in E, each closed burst once per sweep.
+    function void join_weight(int slot, inout int weights, inout int extras, ref bit counted[]);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int granted = slot_state[slot].grant;
+      int onu = conf.onu;
+      if (!eligible(slot) || conf.weight == 0) return;
+      if (slot_state[slot].demand <= granted || conf.max_words <= granted) return;
+      weights += conf.weight;
+      if (conf.source == SourceReport && !slot_state[slot].allocated) extras += 1;
+      if (!counted[onu] && !onu_open[onu]) begin
+        extras += live_overhead[live_onu[onu].profile];
+        if (ploam_pending(onu)) extras += PloamOverheadWords;
+        counted[onu] = 1;
+      end
+    endfunction
+
+    function int fresh_quantum_of(int room_left, int weights, int extras, int min_grant);
+      if (weights == 0) return min_grant;
+      return max2(ceil_div(floor0(room_left - extras), weights), min_grant);
+    endfunction
+
     function void surplus_rounds();
       int min_grant = live_param.min_grant;
       bit open_start;
+      bit probed = 0;
       latest_quantum = 0;
       latest_quanta.delete();
+      latest_finishing = 0;
       latest_rounds = 0;
       if (pass_shortfall || room == 0) return;
 
-      // The turn left open by a cut lasts until round 1 starts
+      // The turn left open by a cut lasts until the finishing round reaches its slot
       open_start = turn_open;
       turn_open  = 0;
 
       for (int round = 1; round <= max_rounds; round++) begin
-        int start = resume;
+        int start = 0;
         int next_weight_sum = 0;
+        int next_extras = 0;
+        bit counted[] = new[num_onu];
+        bit probes;
         int quantum;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
 
-        // Each round shares the room left by weight
-        quantum = (weight_sum == 0) ? min_grant : max2(ceil_div(room, weight_sum), min_grant);
-        latest_quanta.push_back(quantum);
-        if (round == 1) latest_quantum = quantum;
-        latest_rounds++;
-
-        for (int visit = 0; visit < num_tcont; visit++) begin
-          int slot = (start + visit) % num_tcont;
-          bit cut;
-          surplus_visit(slot, round, quantum, open_start && round == 1 && visit == 0,
-                        next_weight_sum, cut);
-          if (cut || room == 0) return;
+        // An unfinished round is finished first, at its own quantum, or at the minimum grant if
+        // a commit has raised it since
+        if (round == 1 && unfinished) begin
+          start = resume;
+          quantum = (unfinished_quantum > min_grant) ? unfinished_quantum : min_grant;
+          latest_finishing = 1;
+          probes = 0;
+        end else begin
+          quantum = fresh_quantum_of(room, weight_sum, pending_extras, min_grant);
+          probes  = !probed;
+          if (!probed) latest_quantum = quantum;
+          probed = 1;
         end
+        latest_quanta.push_back(quantum);
+        latest_rounds++;
+        unfinished = 1;
+        unfinished_quantum = quantum;
+
+        for (int slot = 0; slot < num_tcont; slot++) begin
+          bit cut;
+
+          // Slots before the resume pointer are passed over but still count in W
+          if (slot < start) begin
+            join_weight(slot, next_weight_sum, next_extras, counted);
+            continue;
+          end
+
+          surplus_visit(slot, probes, quantum,
+                        open_start && round == 1 && latest_finishing && slot == start, cut);
+          if (cut) return;
+          join_weight(slot, next_weight_sum, next_extras, counted);
+          if (room == 0) begin
+            unfinished = (slot != num_tcont - 1);
+            return;
+          end
+        end
+        unfinished = 0;
         weight_sum = next_weight_sum;
+        pending_extras = next_extras;
       end
     endfunction
 
-    function void surplus_visit(int slot, int round, int quantum, bit open_turn,
-                                inout int next_weight_sum, output bit cut);
+    function void surplus_visit(int slot, bit probes, int quantum, bit open_turn, output bit cut);
       model_tcont_conf_t conf = live_tcont[slot];
       int min_grant = live_param.min_grant;
       int granted = slot_state[slot].grant;
@@ -1133,7 +1198,7 @@ package olv_model_pkg;
       end
 
       // Probe
-      if (round == 1 && conf.source == SourceMonitor && demand == 0 && max_words > 0 &&
+      if (probes && conf.source == SourceMonitor && demand == 0 && max_words > 0 &&
           !slot_state[slot].allocated && slot_state[slot].poll_age >= live_param.poll_interval)
       begin
         int words = min2(min_grant, max_words);
@@ -1180,7 +1245,6 @@ package olv_model_pkg;
 
         if (words == demand_left || words == max_left) slot_state[slot].deficit = 0;
         else slot_state[slot].deficit = allowance - words;
-        if (demand_left - words > 0 && max_left - words > 0) next_weight_sum += conf.weight;
       end else slot_state[slot].deficit = 0;
     endfunction
 
@@ -1272,7 +1336,49 @@ package olv_model_pkg;
       return latest_quantum;
     endfunction
 
-    // Quantum of round `round` (from 1) of the latest pass, 0 for a round that did not run
+    // Whether the latest pass began by finishing a round left unfinished before it
+    function bit finishing_round();
+      return latest_finishing;
+    endfunction
+
+    // Quantum of fresh round `round` (from 1) of the latest pass, 0 for one that did not run
+    function int fresh_quantum(int round);
+      int index = round - 1 + int'(latest_finishing);
+      if (round < 1 || index >= latest_quanta.size()) return 0;
+      return latest_quanta[index];
+    endfunction
+
+    function bit round_unfinished();
+      return unfinished;
+    endfunction
+
+    function int unfinished_round_quantum();
+      return unfinished_quantum;
+    endfunction
+
+    function void set_unfinished(bit value);
+      unfinished = value;
+    endfunction
+
+    // Surplus state read back after a pass that the deadline may have cut. An unfinished round
+    // keeps the quantum it started with, which no register shows, so we take it from the rounds
+    // the model ran. When these had different quanta the next rounds cannot be predicted, and
+    // later maps are held to the invariants only.
+    function void resync_surplus(int pointer, bit open, bit unfinished_now);
+      int candidates[$];
+      if (fixed_unfinished) candidates.push_back(fixed_unfinished_quantum);
+      foreach (latest_quanta[index]) candidates.push_back(latest_quanta[index]);
+      candidates = candidates.unique();
+      resume = pointer % num_tcont;
+      turn_open = open;
+      unfinished = unfinished_now;
+      if (!unfinished_now) return;
+      if (candidates.size() == 1) unfinished_quantum = candidates[0];
+      else abandoned = 1;
+    endfunction
+
+    // Quantum of round `round` (from 1) of the latest pass, a finishing round included, 0 for a
+    // round that did not run
     function int round_quantum(int round);
       if (round < 1 || round > latest_quanta.size()) return 0;
       return latest_quanta[round-1];

@@ -215,7 +215,7 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
 
     env.read(RegQuantum, shown);
     env.check(shown == env.model.quantum(), $sformatf(
-              "QUANTUM %0d, the model's round-1 quantum %0d", shown, env.model.quantum()));
+              "QUANTUM %0d, the model's first fresh quantum %0d", shown, env.model.quantum()));
     if (env.model.largest_quantum() > largest) largest = env.model.largest_quantum();
 
     // The room of this map and every T-CONT's cap
@@ -277,39 +277,59 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
 endtask
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
-// QUANTUM read in each. With `worked` set the rounds must be those of the worked case.
+// QUANTUM read in each. With `worked` set, every map must run the two fresh rounds of the worked
+// case, after a finishing round at the quantum that the map before left unfinished.
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
                                    inout int measured);
+  int left_quantum = -1;
   for (int index = 0; index < maps; index++) begin
     int unsigned shown;
     int rounds;
+    bit finishing;
     int first;
     int second;
     real fill;
     env.wait_map_done();
     rounds = env.model.rounds_run();
-    first  = env.model.quantum();
-    second = env.model.round_quantum(2);
+    finishing = env.model.finishing_round();
+    first = env.model.fresh_quantum(1);
+    second = env.model.fresh_quantum(2);
     env.read(RegQuantum, shown);
-    env.check(shown == first, $sformatf("QUANTUM %0d, the model's round-1 quantum %0d", shown, first
-              ));
+    env.check(shown == env.model.quantum(), $sformatf(
+              "QUANTUM %0d, the model's first fresh quantum %0d", shown, env.model.quantum()));
+
+    // Under steady overload the last slot is cut by the minimum grant in every map, so each map
+    // opens by finishing that round. Its quantum depends on the map before, so we take it from
+    // the model's record of that map. It serves at most 16 words, too few to move either quantum.
     if (worked) begin
-      env.check(rounds == 2 && first == 38 && (second == 696 || second == 697), $sformatf(
-                "%s: %0d rounds with quanta %0d and %0d, the worked case has 38 and 696",
+      env.check(rounds == 2 + int'(finishing) && first == 27 && second == 707, $sformatf(
+                "%s: %0d rounds with fresh quanta %0d and %0d, the worked case has 27 and 707",
                 label,
                 rounds,
                 first,
                 second
                 ));
+      if (finishing && left_quantum >= 0) begin
+        env.check(env.model.round_quantum(1) == left_quantum, $sformatf(
+                  "%s: finishing round at quantum %0d, the map before left one at %0d",
+                  label,
+                  env.model.round_quantum(
+                      1
+                  ),
+                  left_quantum
+                  ));
+      end
+      left_quantum = env.model.round_unfinished() ? env.model.unfinished_round_quantum() : -1;
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
     end else begin
       fill = target_fill(env.open_map);
       if (env.verbose) begin
-        $display("%s: map of frame %0d fills %0.3f%%, quanta %0d %0d %0d %0d", label,
-                 env.open_map.frame, fill, first, second, env.model.round_quantum(3),
-                 env.model.round_quantum(4));
+        $display("%s: map of frame %0d fills %0.3f%%, %squanta %0d %0d %0d %0d", label,
+                 env.open_map.frame, fill, finishing ? "finishing round, " : "",
+                 env.model.round_quantum(1), env.model.round_quantum(2), env.model.round_quantum(3
+                 ), env.model.round_quantum(4));
       end
       if (fill < lowest) lowest = fill;
       measured++;
@@ -611,8 +631,7 @@ task automatic test_overload_mixed();
     env.commit();
     env.run_frames(14);
 
-    // Round 1 has Q = 38. Round 2 has Q = 696, or 697 when the slot cut in the frame before takes
-    // what it was owed alone in round 1, which is less than 38.
+    // The first fresh round has Q = 27 and the second Q = 707
     target_measure_fill("overload_mixed worked case", 8, 1, lowest, measured);
   end else begin
     for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);

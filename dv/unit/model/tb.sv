@@ -412,7 +412,8 @@ module tb;
     model.status(299, 2, 299, 1, 5000, 0, 1);
     model.status(299, 3, 299, 1, 5000, 0, 1);
 
-    // Map 301: W = 8, Q = 500, no overhead. Alloc-ID 1 gets 500 (R 3499),
+    // Map 301: W = 8 and E = 3 DBRu words, Q = ceil(3997 / 8) = 500, no
+    // overhead. Alloc-ID 1 gets 500 (R 3499),
     // 2 gets 1000 (R 2498). Alloc-ID 3 wants 2500 with its DBRu, which does
     // not fit, so it is cut to min(2498 - 1, 2500 - 16) = 2484 (R 13) and the
     // rounds end. Deficit 2500 - 2484 = 16, resume pointer 3, turn open.
@@ -434,32 +435,34 @@ module tb;
       expect_value("weights deficit 301", read_back[9], 16);
     end
 
-    // Map 302: demands 4500, 4000, 2516, Q = 500. Round 1 starts at the open
-    // slot 3, which gets its deficit of 16 alone (R 3983), then 1 gets 500
-    // (R 3482) and 2 gets 1000 (R 2481). Round 2 has Q = ceil(2481 / 8) = 311
-    // and starts at slot 3 again: it takes 1555 (R 926), then 1 takes 311
-    // (R 615), and 2 wants 622 and is cut to min(615, 606) = 606, R = 9.
-    // Deficit 622 - 606 = 16. Slot 3 was allocated first, so it goes last.
+    // Map 302: demands 4500, 4000, 2516. The unfinished round is finished
+    // at Q = 500: slots 1 and 2 are passed over and stay in W, and the open
+    // slot 3 gets its deficit of 16 alone (R 3983). The fresh round has
+    // W = 8 and E = 2 for the DBRu words of 1 and 2, so Q = ceil(3981 / 8) =
+    // 498. Slot 1 gets 498 (R 3484), 2 gets 996 (R 2487), and 3 wants 2490
+    // and is cut to min(2487, 2474) = 2474, R = 13, deficit 16. Slot 3 was
+    // allocated first, so it goes last.
     model.strobe(301, OutcomeNormal);
-    expect_maps(model, "weights map 302",
-                '{
-                    record(2, 0, 1607, 1, 0, 0),
-                    record(1, 1607, 812, 1, 0, 0),
-                    record(3, 2419, 1572, 1, 0, 0)
-                },
-                no_records);
-    expect_value("weights quantum 302", model.quantum(), 500);
-    expect_value("weights round 2 quantum 302", model.round_quantum(2), 311);
+    expect_maps(
+        model, "weights map 302",
+        '{record(2, 0, 997, 1, 0, 0), record(1, 997, 499, 1, 0, 0), record(3, 1496, 2491, 1, 0, 0)},
+        no_records);
+    expect_value("weights finishing 302", model.finishing_round(), 1);
+    expect_value("weights quantum 302", model.quantum(), 498);
+    expect_value("weights round 1 quantum 302", model.round_quantum(1), 500);
+    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 498);
     expect_value("weights largest quantum 302", model.largest_quantum(), 500);
-    expect_value("weights resume 302", model.resume_pointer(), 2);
+    expect_value("weights resume 302", model.resume_pointer(), 3);
     expect_value("weights turn 302", model.resume_turn_open(), 1);
+    expect_value("weights unfinished 302", model.round_unfinished(), 1);
+    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 498);
     begin
       int unsigned read_back[10];
       bit found;
       model.read_tcont(2, read_back, found);
-      expect_value("weights deficit 302", read_back[9], 16);
+      expect_value("weights deficit 302", read_back[9], 0);
       model.read_tcont(3, read_back, found);
-      expect_value("weights open slot deficit 302", read_back[9], 0);
+      expect_value("weights open slot deficit 302", read_back[9], 16);
       expect_value("weights demand 302", read_back[8] & 'hFFFF, 2516);
     end
   endtask
@@ -476,19 +479,22 @@ module tb;
     model.status(9, 1, 9, 1, 100, 0, 1);
     model.status(9, 2, 9, 1, 5000, 0, 1);
 
-    // Map 11: W = 2, Q = 2000. Alloc-ID 1 takes its 100 (R 3899), 2 takes
-    // 2000 (R 1898) and stays in W. Round 2 has W = 1 and Q = 1898, all of
-    // the room: Alloc-ID 2 wants min(1898, 3000, 2000) = 1898 and takes it
-    // whole, so R = 0 ends the rounds with no cut and no deficit.
+    // Map 11: W = 2, E = 2, Q = ceil(3998 / 2) = 1999. Alloc-ID 1 takes its
+    // 100 (R 3899), 2 takes 1999 (R 1899) and stays in W. Round 2 has W = 1,
+    // E = 0 and Q = 1899, all of the room: Alloc-ID 2 wants
+    // min(1899, 3001, 2001) = 1899 and takes it whole, so R = 0 ends the
+    // rounds with no cut and no deficit. Slot 2 is not the last slot, so
+    // round 2 is left unfinished.
     model.strobe(10, OutcomeNormal);
     expect_maps(model, "second round map 11",
                 '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
-    expect_value("second round quantum", model.quantum(), 2000);
-    expect_value("second round quantum 2", model.round_quantum(2), 1898);
+    expect_value("second round quantum", model.quantum(), 1999);
+    expect_value("second round quantum 2", model.round_quantum(2), 1899);
     expect_value("second round quantum 3", model.round_quantum(3), 0);
     expect_value("second round rounds", model.rounds_run(), 2);
     expect_value("second round resume", model.resume_pointer(), 3);
     expect_value("second round turn", model.resume_turn_open(), 0);
+    expect_value("second round unfinished", model.round_unfinished(), 1);
     begin
       int unsigned read_back[10];
       bit found;
@@ -618,23 +624,25 @@ module tb;
     model.status(0, 9, 0, 1, 3000, 0, 1);
 
     // Map 2: demands 3000 and 3000, fixed 100 opens ONU 0, R = 3900.
-    // W = 3, Q = ceil(3900 / 3) = 1300. Slot 4 gets 2600 (R 1299). Slot 9
-    // wants 1300 with its DBRu and overhead 20 and is cut to
-    // min(1299 - 21, 1300 - 16) = 1278, R = 0. Deficit 1300 - 1278 = 22.
+    // W = 3 and E = 22 (two DBRu words and the overhead 20 of ONU 1), so
+    // Q = ceil(3878 / 3) = 1293. Slot 4 gets 2586 (R 1313). Slot 9 wants
+    // 1293 with its DBRu and overhead and is cut to
+    // min(1313 - 21, 1293 - 16) = 1277, R = 15. Deficit 1293 - 1277 = 16.
     model.strobe(1, OutcomeNormal);
     expect_maps(model, "cut map 2",
                 '{
-                    record(4, 0, 2601, 1, 0, 0),
-                    record(20, 2601, 100, 0, 0, 0),
-                    record(9, 2721, 1279, 1, 0, 1)
+                    record(4, 0, 2587, 1, 0, 0),
+                    record(20, 2587, 100, 0, 0, 0),
+                    record(9, 2707, 1278, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 2", model.quantum(), 1300);
+    expect_value("cut quantum 2", model.quantum(), 1293);
     expect_value("cut resume 2", model.resume_pointer(), 9);
     expect_value("cut turn 2", model.resume_turn_open(), 1);
-    expect_value("cut surplus 2", model.surplus_words(9), 1278);
+    expect_value("cut unfinished 2", model.round_unfinished(), 1);
+    expect_value("cut surplus 2", model.surplus_words(9), 1277);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 2", read_back[9], 22);
+    expect_value("cut deficit 2", read_back[9], 16);
 
     // Map 3: a quiet window of 3950 words refuses the fixed grant, so no
     // surplus round runs and the turn stays open
@@ -646,32 +654,37 @@ module tb;
     expect_value("cut largest quantum 3", model.largest_quantum(), 0);
     expect_value("cut resume 3", model.resume_pointer(), 9);
     expect_value("cut turn 3", model.resume_turn_open(), 1);
+    expect_value("cut unfinished 3", model.round_unfinished(), 1);
 
     // Map 4: new reports of 4000 and 3000 with h0 = 0, R = 3900 after the
-    // fixed grant, Q = 1300. Round 1 starts at the open slot 9, which gets its
-    // deficit of 22 alone (R 3857). Slot 4 gets 2600 (R 1256). Round 2 has
-    // Q = ceil(1256 / 3) = 419 and starts at slot 5: slot 9 takes 419
-    // (R 837), and slot 4 wants 838 and is cut to 822, R = 15, deficit 16.
+    // fixed grant. The finishing round at Q = 1293 passes over slot 4, which
+    // stays in W and adds its DBRu word to E, and gives the open slot 9 its
+    // deficit of 16 alone, with DBRu and overhead (R 3863). The fresh round
+    // has W = 3, E = 1 and Q = ceil(3862 / 3) = 1288: slot 4 takes 2576
+    // (R 1286), and slot 9 wants 1288 and is cut to 1272, R = 14, deficit 16.
     model.status(2, 4, 2, 1, 4000, 0, 1);
     model.status(2, 9, 2, 1, 3000, 0, 1);
     model.strobe(3, OutcomeNormal);
     expect_maps(model, "cut map 4",
                 '{
-                    record(4, 0, 3423, 1, 0, 0),
-                    record(20, 3423, 100, 0, 0, 0),
-                    record(9, 3543, 442, 1, 0, 1)
+                    record(4, 0, 2577, 1, 0, 0),
+                    record(20, 2577, 100, 0, 0, 0),
+                    record(9, 2697, 1289, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 4", model.quantum(), 1300);
-    expect_value("cut round 2 quantum 4", model.round_quantum(2), 419);
-    expect_value("cut largest quantum 4", model.largest_quantum(), 1300);
-    expect_value("cut surplus 4", model.surplus_words(9), 441);
-    expect_value("cut resume 4", model.resume_pointer(), 4);
+    expect_value("cut finishing 4", model.finishing_round(), 1);
+    expect_value("cut quantum 4", model.quantum(), 1288);
+    expect_value("cut round 1 quantum 4", model.round_quantum(1), 1293);
+    expect_value("cut round 2 quantum 4", model.round_quantum(2), 1288);
+    expect_value("cut largest quantum 4", model.largest_quantum(), 1293);
+    expect_value("cut surplus 4", model.surplus_words(9), 1288);
+    expect_value("cut resume 4", model.resume_pointer(), 9);
     expect_value("cut turn 4", model.resume_turn_open(), 1);
+    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 1288);
     model.read_tcont(4, read_back, found);
-    expect_value("cut deficit 4", read_back[9], 16);
+    expect_value("cut passed-over deficit 4", read_back[9], 0);
     model.read_tcont(9, read_back, found);
-    expect_value("cut served deficit 4", read_back[9], 0);
+    expect_value("cut deficit 4", read_back[9], 16);
 
     // Slot 4 goes to Alloc-ID 68 on the same ONU. The commit resets its
     // state, deficit included, and leaves the record of Alloc-ID 4 stored,
@@ -683,15 +696,18 @@ module tb;
     tcont_set(model, 3, 68, 0, SourceReport, 0, 0, 0, 4000, 2);
     push(model, 3, OpCommit);
 
-    // Map 5: slot 9 reports 3000, less h0 441 gives 2559, and it is the only
-    // one in W, so Q = 3900. Slot 4 has no demand, so the open turn passes
-    // with nothing, and slot 9 takes its 2559 whole. The turn is closed and
-    // the pointer moves on to slot 10.
+    // Map 5: slot 9 reports 3000, less h0 1288 gives 1712, and it is the
+    // only one in W. The finishing round at Q = 1288 gives the open slot 9 its
+    // deficit of 16 with DBRu and overhead (R 3863). The fresh round has
+    // W = 1, E = 0 and Q = 3863, and slot 9 takes the 1696 left of its
+    // demand. Slot 4 has no demand. The turn is closed and the pointer moves
+    // on to slot 10.
     model.strobe(4, OutcomeNormal);
-    expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 2560, 1, 0, 1)},
+    expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1713, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 5", model.quantum(), 3900);
-    expect_value("cut rounds 5", model.rounds_run(), 1);
+    expect_value("cut quantum 5", model.quantum(), 3863);
+    expect_value("cut rounds 5", model.rounds_run(), 2);
+    expect_value("cut unfinished 5", model.round_unfinished(), 0);
     expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
     expect_value("cut resume 5", model.resume_pointer(), 10);
     expect_value("cut turn 5", model.resume_turn_open(), 0);
@@ -719,15 +735,16 @@ module tb;
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(0, alloc_id, 0, 1, 60000, 0, 1);
 
-    // Map 2: round 1 has Q = ceil(38880 / 1024) = 38 and leaves 16,704 words
-    // to the 24 uncapped T-CONTs. Round 2 has Q = 696 and fills the frame.
+    // Map 2: round 1 has E = 11,264 for 256 bursts of 40 and 1,024 DBRu
+    // words, so Q = ceil(27,616 / 1,024) = 27, and leaves 16,968 words to the
+    // 24 uncapped T-CONTs. Round 2 has E = 0 and Q = 707 and fills the frame.
     // Round 1 opens the bursts in slot order, so each lists its T-CONTs from
     // the highest slot down.
     model.strobe(1, OutcomeNormal);
     for (int onu = 0; onu < FullOnus; onu++) begin
       cursor += 40;
       for (int alloc_id = onu + 768; alloc_id >= 0; alloc_id -= 256) begin
-        int grant = (alloc_id < 1000 ? 10 : 38 + 696) + 1;
+        int grant = (alloc_id < 1000 ? 10 : 27 + 707) + 1;
         expected.push_back(record(alloc_id, cursor, grant, 1, 0, onu % 4));
         cursor += grant;
       end
@@ -735,9 +752,10 @@ module tb;
     expect_maps(model, "water fill map 2", expected, no_records);
     expect_value("water fill end", cursor, FullFrame);
     expect_value("water fill rounds", model.rounds_run(), 2);
-    expect_value("water fill quantum", model.quantum(), 38);
-    expect_value("water fill round 2 quantum", model.round_quantum(2), 696);
-    expect_value("water fill largest quantum", model.largest_quantum(), 696);
+    expect_value("water fill quantum", model.quantum(), 27);
+    expect_value("water fill round 2 quantum", model.round_quantum(2), 707);
+    expect_value("water fill largest quantum", model.largest_quantum(), 707);
+    expect_value("water fill unfinished", model.round_unfinished(), 0);
     expect_value("water fill capped surplus", model.surplus_words(999), 10);
     expect_value("water fill uncapped surplus", model.surplus_words(1000), 734);
     expect_value("water fill resume", model.resume_pointer(), 0);
