@@ -111,6 +111,7 @@ module olv_dba
   logic                                          sweep_done;
   logic          [         WordW-1:0]            room;
   logic          [    WeightSumW-1:0]            weight_sum;
+  logic          [         WordW-1:0]            pending_extras;
   logic                                          shortfall;
   logic                                          resume_valid;
   logic          [         SlotW-1:0]            resume_slot;
@@ -396,6 +397,7 @@ module olv_dba
       .done          (sweep_done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
@@ -408,30 +410,31 @@ module olv_dba
   olv_sp #(
       .Config(Config)
   ) u_sp (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .phase        (phase),
-      .phase_start  (phase_start),
-      .abandon      (abandon),
-      .sched        (sched),
-      .sweep_done   (sweep_done),
-      .room         (room),
-      .weight_sum   (weight_sum),
-      .round_stopped(round_stopped),
-      .shortfall    (shortfall),
-      .resume_valid (resume_valid),
-      .resume_slot  (resume_slot),
-      .resume_cut   (resume_cut),
-      .round_start  (round_start),
-      .finishing    (round_finishing),
-      .probing      (round_probing),
-      .quantum      (quantum),
-      .first_slot   (first_slot),
-      .turn_open    (turn_open),
-      .unfinished   (round_unfinished),
-      .done         (surplus_done),
-      .quantum_valid(quantum_valid),
-      .quantum_first(quantum_first)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .phase         (phase),
+      .phase_start   (phase_start),
+      .abandon       (abandon),
+      .sched         (sched),
+      .sweep_done    (sweep_done),
+      .room          (room),
+      .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
+      .round_stopped (round_stopped),
+      .shortfall     (shortfall),
+      .resume_valid  (resume_valid),
+      .resume_slot   (resume_slot),
+      .resume_cut    (resume_cut),
+      .round_start   (round_start),
+      .finishing     (round_finishing),
+      .probing       (round_probing),
+      .quantum       (quantum),
+      .first_slot    (first_slot),
+      .turn_open     (turn_open),
+      .unfinished    (round_unfinished),
+      .done          (surplus_done),
+      .quantum_valid (quantum_valid),
+      .quantum_first (quantum_first)
   );
 
   olv_pk #(

@@ -1,12 +1,13 @@
 // Surplus round control
 //
 // We skip the surplus rounds after a shortfall or when no room is left. Otherwise a round that an
-// earlier pass left unfinished is finished first, from the resume pointer with its own quantum,
-// and fresh rounds from slot 0 follow, up to four rounds in all. A fresh round is sized at its
-// start from the room R and weight sum W that the previous sweep left, with a sequential divider
-// giving max(ceil(R / W), G), or G when W is 0. A round counts as unfinished from its start until
-// its sweep reports that it reached the last slot, so a round that the room stopped, or that an
-// abandon cut short, is finished in the next pass that runs surplus rounds.
+// earlier pass left unfinished is finished first, from the resume pointer with its own quantum
+// (or the minimum grant, if a commit has raised it above that), and fresh rounds from slot 0
+// follow, up to four rounds in all. A fresh round is sized at its start from the room R, weight
+// sum W and pending extras E that the previous sweep left, with a sequential divider giving
+// max(ceil((R - E) / W), G), or G when W is 0 or E is at least R. A round counts as unfinished
+// from its start until its sweep reports that it reached the last slot, so a round that the room
+// stopped, or that an abandon cut short, is finished in the next pass that runs surplus rounds.
 
 module olv_sp
   import olv_pkg::*;
@@ -24,6 +25,7 @@ module olv_sp
     input  logic                    sweep_done,
     input  logic   [     WordW-1:0] room,
     input  logic   [WeightSumW-1:0] weight_sum,
+    input  logic   [     WordW-1:0] pending_extras,
     input  logic                    round_stopped,
     input  logic                    shortfall,
     input  logic                    resume_valid,
@@ -57,6 +59,7 @@ module olv_sp
   logic   [    RoundW-1:0] round_q;
   logic   [     WordW-1:0] room_q;
   logic   [WeightSumW-1:0] weight_q;
+  logic   [     WordW-1:0] extras_q;
   logic   [     WordW-1:0] quantum_q;
   logic                    finishing_q;
   logic                    probing_q;
@@ -76,6 +79,7 @@ module olv_sp
   logic                    div_busy;
   logic                    div_valid;
   logic   [     WordW-1:0] div_quotient;
+  logic   [     WordW-1:0] share_room;
   logic   [ DividendW-1:0] dividend;
 
   assign pass_start = phase_start && phase == PhSurplus;
@@ -83,8 +87,10 @@ module olv_sp
   assign more_rounds = round_q != LastRound && !round_stopped && weight_sum != '0 && room != '0;
   assign leave = abandon || (state_q != StIdle && phase != PhSurplus);
 
-  // Quantum division, ceil(R / W) as floor((R + W - 1) / W)
-  assign dividend = DividendW'(room_q) + DividendW'(weight_q) - DividendW'(1);
+  // Quantum division, ceil((R - E) / W) as floor((R - E + W - 1) / W). With E at or above R
+  // the quotient is 0 and the minimum grant sets the quantum.
+  assign share_room = (room_q > extras_q) ? room_q - extras_q : '0;
+  assign dividend = DividendW'(share_room) + DividendW'(weight_q) - DividendW'(1);
   assign div_start = state_q == StSize && weight_q != '0 && !leave;
 
   // The quotient fits WordW bits because it never exceeds the room
@@ -113,6 +119,7 @@ module olv_sp
       round_q <= '0;
       room_q <= '0;
       weight_q <= '0;
+      extras_q <= '0;
       quantum_q <= '0;
       finishing_q <= 1'b0;
       probing_q <= 1'b0;
@@ -137,10 +144,16 @@ module olv_sp
               end else begin
                 room_q <= room;
                 weight_q <= weight_sum;
+                extras_q <= pending_extras;
                 round_q <= '0;
                 fresh_q <= 1'b0;
                 finishing_q <= unfinished_q;
                 state_q <= unfinished_q ? StLaunch : StSize;
+
+                // A commit may have raised the minimum grant since the round was left
+                if (unfinished_q && quantum_q < sched.min_grant) begin
+                  quantum_q <= sched.min_grant;
+                end
               end
             end
           end
@@ -176,6 +189,7 @@ module olv_sp
               if (more_rounds) begin
                 room_q <= room;
                 weight_q <= weight_sum;
+                extras_q <= pending_extras;
                 round_q <= round_q + RoundW'(1);
                 finishing_q <= 1'b0;
                 state_q <= StSize;
@@ -236,13 +250,16 @@ module olv_sp
   logic                  pass_unfinished_q;
   logic [     WordW-1:0] unfinished_quantum_q;
   logic [     SlotW-1:0] unfinished_slot_q;
-  logic [  ProductW-1:0] room_wide;
+  logic [  ProductW-1:0] share_wide;
+  logic [     WordW-1:0] finish_quantum;
   logic [  ProductW-1:0] weight_wide;
   logic [  ProductW-1:0] quantum_wide;
   logic [  ProductW-1:0] quotient_wide;
 
-  assign room_wide = ProductW'(room_q);
+  assign share_wide = (room_q > extras_q) ? ProductW'(room_q) - ProductW'(extras_q) : '0;
   assign weight_wide = ProductW'(weight_q);
+  assign finish_quantum =
+      (unfinished_quantum_q > sched.min_grant) ? unfinished_quantum_q : sched.min_grant;
   assign quantum_wide = ProductW'(quantum);
   assign quotient_wide = ProductW'(div_quotient);
 
@@ -289,14 +306,14 @@ module olv_sp
           && round_q == RoundW'(pass_rounds_q));
 
   // A finishing round is the first of its pass, starts at the resume pointer with the quantum
-  // of the unfinished round and needs no division
+  // of the unfinished round, or the minimum grant if that is larger, and needs no division
   olv_sp_finish_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_start |-> finishing == (pass_rounds_q == '0 && pass_unfinished_q));
 
   olv_sp_finish_saved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      round_start && finishing |-> quantum == unfinished_quantum_q
+      round_start && finishing |-> quantum == finish_quantum
           && first_slot == unfinished_slot_q && round_divisions_q == '0);
 
   olv_sp_probe_first_fresh_a :
@@ -312,16 +329,22 @@ module olv_sp
 
   olv_sp_quotient_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      div_valid |-> quotient_wide * weight_wide <= room_wide + weight_wide - ProductW'(1)
-          && room_wide + weight_wide - ProductW'(1) < (quotient_wide + ProductW'(1)) * weight_wide);
+      div_valid |-> quotient_wide * weight_wide <= share_wide + weight_wide - ProductW'(1)
+          && share_wide + weight_wide - ProductW'(1) < (quotient_wide + ProductW'(1)) * weight_wide);
 
   olv_sp_quantum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       round_start && !finishing |-> quantum >= sched.min_grant
           && (weight_q == '0 ? quantum == sched.min_grant
-              : quantum_wide * weight_wide >= room_wide
+              : quantum_wide * weight_wide >= share_wide
                 && (quantum == sched.min_grant
-                    || (quantum_wide - ProductW'(1)) * weight_wide < room_wide)));
+                    || (quantum_wide - ProductW'(1)) * weight_wide < share_wide)));
+
+  // A fresh round that reached its last slot has made an allocation to every slot it leaves in
+  // the weight sum, so the round after it owes no extras
+  olv_sp_extras_spent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done && state_q == StRound && !finishing_q && more_rounds |-> pending_extras == '0);
 
   olv_sp_one_division_a :
   assert property (@(posedge clk) disable iff (!rst_n)

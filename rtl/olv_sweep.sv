@@ -69,6 +69,7 @@ module olv_sweep
     output logic                     done,
     output logic    [     WordW-1:0] room,
     output logic    [WeightSumW-1:0] weight_sum,
+    output logic    [     WordW-1:0] pending_extras,
     output logic                     shortfall,
     output logic                     resume_valid,
     output logic    [     SlotW-1:0] resume_slot,
@@ -314,6 +315,8 @@ module olv_sweep
   olv_rpt_demand #(
       .Config(Config)
   ) u_demand (
+      .clk            (clk),
+      .rst_n          (rst_n),
       .conf           (tc_rdata.live),
       .state          (tc_rdata.state),
       .rec            (tc_rdata.stat[stat_index]),
@@ -526,6 +529,7 @@ module olv_sweep
       .fixed_open_vec(fixed_open_vec),
       .room          (room),
       .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),

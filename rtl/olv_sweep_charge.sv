@@ -6,7 +6,8 @@
 // cycles: the first picks the extras from the burst-open bit and the PLOAMu query and compares
 // them with the room, the second applies the grant, charges the room and links the slot into its
 // ONU's burst list. A write-back stage behind them builds the new state lane and holds it, with
-// the list write, until olv_sweep has both granted.
+// the list write, until olv_sweep has both granted. Once the state write is granted, the slot is
+// added to the weight sum and the pending extras of the next round.
 
 module olv_sweep_charge
   import olv_pkg::*;
@@ -72,6 +73,7 @@ module olv_sweep_charge
     output logic    [Config.num_onu-1:0] fixed_open_vec,
     output logic    [         WordW-1:0] room,
     output logic    [    WeightSumW-1:0] weight_sum,
+    output logic    [         WordW-1:0] pending_extras,
     output logic                         shortfall,
     output logic                         resume_valid,
     output logic    [         SlotW-1:0] resume_slot,
@@ -130,6 +132,7 @@ module olv_sweep_charge
     onu_list_t          list;
     logic [TcLanes-1:0] lanes;
     logic               again;
+    logic [ExtrasW-1:0] extras;
   } post_stage_t;
 
   typedef struct packed {
@@ -196,6 +199,13 @@ module olv_sweep_charge
   tc_state_t                       weight_state;
   logic                            weight_join;
 
+  // Pending extras, gathered next to the weight sum
+  logic          [       OnuW-1:0] weight_onu;
+  logic          [    ExtrasW-1:0] weight_extras;
+  logic          [    NumOnus-1:0] counted;
+  logic          [    ExtrasW-1:0] pending_step;
+  logic          [      WordW-1:0] pending_total;
+
   function automatic logic [OnuIndexW-1:0] onu_index(input logic [OnuW-1:0] onu);
     return onu[OnuIndexW-1:0];
   endfunction
@@ -204,6 +214,8 @@ module olv_sweep_charge
   olv_gp_fixed #(
       .Config(Config)
   ) u_fixed (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .conf       (in_conf),
       .eligible   (in_eligible),
       .state      (in_state),
@@ -221,6 +233,8 @@ module olv_sweep_charge
   olv_gp_assured #(
       .Config(Config)
   ) u_assured (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .conf      (in_conf),
       .eligible  (in_eligible),
       .state     (in_state),
@@ -244,6 +258,8 @@ module olv_sweep_charge
   olv_sp_stage #(
       .Config(Config)
   ) u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .conf       (in_conf),
       .eligible   (in_eligible),
       .state      (in_state),
@@ -440,6 +456,7 @@ module olv_sweep_charge
     post_d.list       = list_new;
     post_d.lanes      = offer_q.lanes | (TcLanes'(1) << LaneState);
     post_d.again      = surplus_grant.again;
+    post_d.extras     = charge_q.extras;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
     end
@@ -589,6 +606,8 @@ module olv_sweep_charge
       weight_again    <= post_q.again;
       weight_conf     <= post_q.conf;
       weight_state    <= state_new;
+      weight_onu      <= post_q.onu;
+      weight_extras   <= post_q.extras;
     end
   end
 
@@ -633,6 +652,33 @@ module olv_sweep_charge
   // A cut round reports no weight, so that no further round runs
   assign weight_sum = round_cut ? '0 : weight_total;
 
+  // Pending extras. A joining slot with no allocation still owes the extras its charge step saw,
+  // less the burst overhead when an earlier slot of its ONU has already counted it. The flag is
+  // looked up and set in this stage, which holds one slot at a time, so a slot of the same ONU
+  // right behind always sees it.
+  always_comb begin
+    pending_step = '0;
+    if (!weight_state.alloc) begin
+      pending_step = counted[onu_index(weight_onu)] ? ExtrasW'(weight_conf.src == SrcReport) :
+          weight_extras;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted       <= '0;
+      pending_total <= '0;
+    end else if (start) begin
+      counted       <= '0;
+      pending_total <= '0;
+    end else if (weight_valid && weight_join) begin
+      counted[onu_index(weight_onu)] <= 1'b1;
+      pending_total <= sat_word(32'(pending_total) + 32'(pending_step));
+    end
+  end
+
+  assign pending_extras = pending_total;
+
   assign busy = offer_valid || charge_valid || post_valid || post_link || weight_valid;
 
   // Assertions
@@ -643,18 +689,23 @@ module olv_sweep_charge
   logic [           ExtrasW:0]            cost;
   logic                                   open_now;
   logic [           SlotW-1:0]            onu_last_link;
+  logic                                   weight_open;
+  logic [           WordW-1:0]            pending_before;
 
   assign cost = (ExtrasW + 1)'(charge_q.extras) + (ExtrasW + 1)'(data);
   assign open_now = open_vec[onu_index(offer_q.onu)];
   assign onu_last_link = last_link[onu_index(offer_q.onu)];
+  assign weight_open = open_vec[onu_index(weight_onu)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      linked      <= '0;
-      last_link   <= '0;
-      open_before <= '0;
+      linked         <= '0;
+      last_link      <= '0;
+      open_before    <= '0;
+      pending_before <= '0;
     end else begin
       open_before <= open_vec;
+      pending_before <= pending_total;
       if (fixed_start) begin
         linked <= '0;
       end else if (fire && link) begin
@@ -726,6 +777,14 @@ module olv_sweep_charge
       (post_valid && !wr_done || post_link && !link_done) && !abandon |=> $stable(
       post_q
   ));
+
+  // An allocated slot has opened its burst, so it owes no extras
+  olv_sweep_charge_alloc_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weight_valid && weight_state.alloc |-> weight_open);
+
+  olv_sweep_charge_extras_rise_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !start |=> pending_total >= pending_before);
 
   olv_sweep_charge_done_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)

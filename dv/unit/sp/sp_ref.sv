@@ -105,14 +105,18 @@ package sp_ref;
     return result;
   endfunction
 
-  // Round quantum, sized from the room R and weight sum W at the start of the round: G when
-  // W = 0, otherwise the larger of ceil(R / W) and G
-  function automatic int unsigned round_quantum(
-      input int unsigned room, input int unsigned weight_sum, input int unsigned min_grant);
+  // Round quantum, sized from the room R, pending extras E and weight sum W at the start of the
+  // round: G when W = 0, otherwise the larger of ceil((R - E) / W) and G, where R - E is 0 when
+  // E exceeds R
+  function automatic int unsigned round_quantum(input int unsigned room, input int unsigned extras,
+                                                input int unsigned weight_sum,
+                                                input int unsigned min_grant);
+    longint unsigned left;
     longint unsigned share;
     if (weight_sum == 0) return min_grant;
-    share = longint'(room) / longint'(weight_sum);
-    if (share * weight_sum < room) share++;
+    left  = (extras < room) ? longint'(room) - longint'(extras) : 0;
+    share = left / longint'(weight_sum);
+    if (share * weight_sum < left) share++;
     return (share > min_grant) ? int'(share) : min_grant;
   endfunction
 

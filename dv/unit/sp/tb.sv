@@ -69,6 +69,8 @@ module tb;
   olv_sp_stage #(
       .Config(TbConfig)
   ) u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .conf       (a_conf),
       .eligible   (a_eligible),
       .state      (a_state),
@@ -329,6 +331,7 @@ module tb;
   logic                    sweep_done;
   logic   [     WordW-1:0] room;
   logic   [WeightSumW-1:0] weight_sum;
+  logic   [     WordW-1:0] pending_extras;
   logic                    round_stopped;
   logic                    shortfall;
   logic                    resume_valid;
@@ -348,30 +351,31 @@ module tb;
   olv_sp #(
       .Config(TbConfig)
   ) u_sp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .phase        (phase),
-      .phase_start  (phase_start),
-      .abandon      (abandon),
-      .sched        (sched),
-      .sweep_done   (sweep_done),
-      .room         (room),
-      .weight_sum   (weight_sum),
-      .round_stopped(round_stopped),
-      .shortfall    (shortfall),
-      .resume_valid (resume_valid),
-      .resume_slot  (resume_slot),
-      .resume_cut   (resume_cut),
-      .round_start  (round_start),
-      .finishing    (finishing),
-      .probing      (probing),
-      .quantum      (quantum),
-      .first_slot   (first_slot),
-      .turn_open    (turn_open),
-      .unfinished   (unfinished),
-      .done         (done),
-      .quantum_valid(quantum_valid),
-      .quantum_first(quantum_first)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .phase_start   (phase_start),
+      .abandon       (abandon),
+      .sched         (sched),
+      .sweep_done    (sweep_done),
+      .room          (room),
+      .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
+      .round_stopped (round_stopped),
+      .shortfall     (shortfall),
+      .resume_valid  (resume_valid),
+      .resume_slot   (resume_slot),
+      .resume_cut    (resume_cut),
+      .round_start   (round_start),
+      .finishing     (finishing),
+      .probing       (probing),
+      .quantum       (quantum),
+      .first_slot    (first_slot),
+      .turn_open     (turn_open),
+      .unfinished    (unfinished),
+      .done          (done),
+      .quantum_valid (quantum_valid),
+      .quantum_first (quantum_first)
   );
 
   initial begin
@@ -402,6 +406,8 @@ module tb;
   olv_sp_stage #(
       .Config(TbConfig)
   ) u_sweep_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .conf       (s_conf),
       .eligible   (s_eligible),
       .state      (s_state),
@@ -443,11 +449,14 @@ module tb;
   int unsigned onu_overhead          [     NumOnu];
   bit          onu_ploam             [     NumOnu];
   bit          onu_open              [     NumOnu];
+  bit          onu_counted           [     NumOnu];
+  bit          tc_open_seen          [   NumTcont];
 
   population_e population;
   int unsigned min_grant;
   int unsigned model_room;
   int unsigned model_weight;
+  int unsigned model_extras;
   int unsigned pass_weight;
   int unsigned model_pointer;
   bit          model_turn_open;
@@ -492,6 +501,9 @@ module tb;
   int unsigned passed_visits;
   int unsigned stopped_at_room;
   int unsigned abandoned_unfinished;
+  int unsigned extras_rounds;
+  int unsigned extras_over_rounds;
+  int unsigned extras_passed;
 
   // One cycle: inputs were set before the edge, outputs are looked at after it
   task automatic tick();
@@ -602,6 +614,26 @@ module tb;
     tc_poll_age[slot] = 0;
   endfunction
 
+  // Pending extras of a slot as it joins the weight sum, with the open bit of its burst at that
+  // point of the sweep. The slot owes its DBRu word until its first allocation, and the first slot
+  // of a closed burst to join owes the burst's overhead and PLOAMu words.
+  function automatic int unsigned join_extras(input int unsigned slot, input bit burst_open);
+    int unsigned onu = tc_onu[slot];
+    int unsigned words = 0;
+    if (!tc_allocated[slot] && tc_report[slot]) words += DbruWords;
+    if (!burst_open && !onu_counted[onu]) begin
+      words += onu_overhead[onu] + (onu_ploam[onu] ? PloamWords : 0);
+      onu_counted[onu] = 1;
+    end
+    model_extras = (model_extras + words > WordMax) ? WordMax : model_extras + words;
+    return words;
+  endfunction
+
+  function automatic void clear_extras();
+    model_extras = 0;
+    foreach (onu_counted[onu]) onu_counted[onu] = 0;
+  endfunction
+
   // The ladder meets one tier per round. With weight sums of 64, 16, 4 and 1, the T-CONTs that
   // go on past a round take about a quarter of the room in it, so four rounds fit without a cut.
   function automatic int unsigned ladder_round(input int unsigned rank);
@@ -643,13 +675,15 @@ module tb;
       onu_used[tc_onu[slot]] = 1;
     end
 
+    // Round 1 leaves the extras out of its quantum, and every round after it owes none
     room_left = model_room;
     for (int unsigned round_index = 1; round_index <= 4; round_index++) begin
       tier_weight = 0;
       for (int unsigned slot = 0; slot < NumTcont; slot++) begin
         if (ladder_round(tc_rank[slot]) >= round_index) tier_weight += tc_weight[slot];
       end
-      quantum_of_round = round_quantum(room_left, tier_weight, min_grant);
+      quantum_of_round =
+          round_quantum(room_left, (round_index == 1) ? spent : 0, tier_weight, min_grant);
       for (int unsigned slot = 0; slot < NumTcont; slot++) begin
         if (ladder_round(tc_rank[slot]) == round_index) begin
           tc_demand[slot] += tail_words[slot];
@@ -732,6 +766,7 @@ module tb;
         ))
           0: prefix = FrameWords;
           1, 2: prefix = $urandom_range(FrameWords);
+          3, 4: prefix = FrameWords - $urandom_range(1, 250);
           default: prefix = 0;
         endcase
       end
@@ -766,17 +801,21 @@ module tb;
         if (words > 200) words = $urandom_range(200);
         if (words + extras_of(slot) <= model_room) charge(slot, words);
       end
+      tc_open_seen[slot] = onu_open[tc_onu[slot]];
     end
 
     if (population == PopLadder) ladder_demands();
 
+    // Weight sum and pending extras of the assured sweep, in slot order
     model_weight = 0;
+    clear_extras();
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_competes[slot] = eligible(slot) && tc_weight[slot] > 0 &&
           tc_demand[slot] > tc_words[slot] && tc_max[slot] > tc_words[slot];
       tc_room_left[slot] = 0;
       if (tc_competes[slot]) begin
         model_weight += tc_weight[slot];
+        void'(join_extras(slot, tc_open_seen[slot]));
         tc_room_left[slot] =
             ((tc_demand[slot] < tc_max[slot]) ? tc_demand[slot] : tc_max[slot]) - tc_words[slot];
       end
@@ -802,6 +841,8 @@ module tb;
     start = finish_round ? model_pointer : 0;
     next_weight = 0;
     weight_sum = '0;
+    clear_extras();
+    pending_extras = '0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       if (aborted) break;
       if (model_room == 0) begin
@@ -815,8 +856,10 @@ module tb;
         if (eligible(
                 slot
             ) && tc_weight[slot] > 0 && tc_demand[slot] > tc_words[slot] &&
-                tc_max[slot] > tc_words[slot])
+                tc_max[slot] > tc_words[slot]) begin
           next_weight += tc_weight[slot];
+          if (join_extras(slot, onu_open[tc_onu[slot]]) > 0) extras_passed++;
+        end
         continue;
       end
 
@@ -857,7 +900,10 @@ module tb;
         if (result.drr) tc_surplus[slot] += result.data;
       end
       tc_deficit[slot] = result.deficit;
-      if (result.joins) next_weight += tc_weight[slot];
+      if (result.joins) begin
+        next_weight += tc_weight[slot];
+        void'(join_extras(slot, onu_open[tc_onu[slot]]));
+      end
 
       // Resume pointer: past a whole grant, onto a cut slot
       if (result.drr) begin
@@ -873,6 +919,7 @@ module tb;
       // A cut ends the rounds, which the sweep reports as a weight sum of 0
       room = WordW'(model_room);
       weight_sum = cut ? '0 : WeightSumW'(next_weight);
+      pending_extras = WordW'(model_extras);
       repeat ($urandom_range(1, 2)) tick();
       if (cut) begin
         stopped = 1;
@@ -916,10 +963,12 @@ module tb;
     seen_quantum = 0;
     pass_unfinished = model_unfinished;
 
-    // A finishing round starts straight from the pass start, with no sizing
-    launch_quantum = model_saved_quantum;
+    // A finishing round starts straight from the pass start, with no sizing, at the quantum of
+    // the round it finishes or at the minimum grant if that has been raised above it
+    launch_quantum = (model_saved_quantum > min_grant) ? model_saved_quantum : min_grant;
     room = WordW'(model_room);
     weight_sum = WeightSumW'(model_weight);
+    pending_extras = WordW'(model_extras);
     shortfall = model_shortfall;
     phase = PhSurplus;
     phase_start = 1'b1;
@@ -944,8 +993,10 @@ module tb;
         // weight sum driven at its start
         finish_round = rounds == 0 && pass_unfinished;
         probe_round = !finish_round && !fresh_seen;
-        expect_quantum = finish_round ? model_saved_quantum :
-            round_quantum(model_room, model_weight, min_grant);
+        expect_quantum = finish_round ? launch_quantum :
+            round_quantum(model_room, model_extras, model_weight, min_grant);
+        if (!finish_round && model_extras > 0) extras_rounds++;
+        if (!finish_round && model_extras >= model_room && model_weight > 0) extras_over_rounds++;
         launch_quantum = expect_quantum;
         if (expect_quantum > largest_quantum) largest_quantum = expect_quantum;
         if (!finish_round && fresh_seen && expect_quantum != first_quantum) later_quantum_moves++;
@@ -958,10 +1009,10 @@ module tb;
         if (seen_finishing != finish_round || seen_probing != probe_round ||
             seen_quantum_value != expect_quantum) begin
           errors++;
-          $error(
-              "round %0d started %s %b %s %b with quantum %0d, expected %b %b %0d (R %0d W %0d)",
-              rounds + 1, "finishing", seen_finishing, "probing", seen_probing, seen_quantum_value,
-              finish_round, probe_round, expect_quantum, model_room, model_weight);
+          $error("round %0d started %s %b %s %b with quantum %0d, expected %b %b %0d %s",
+                 rounds + 1, "finishing", seen_finishing, "probing", seen_probing,
+                 seen_quantum_value, finish_round, probe_round, expect_quantum,
+                 $sformatf("(R %0d E %0d W %0d)", model_room, model_extras, model_weight));
         end
         if (probe_round) begin
           first_quantum = expect_quantum;
@@ -982,6 +1033,7 @@ module tb;
         if (aborted) break;
         room = WordW'(model_room);
         weight_sum = cut ? '0 : WeightSumW'(model_weight);
+        pending_extras = WordW'(model_extras);
         round_stopped = stopped;
         model_unfinished = stopped;
         sweep_done = 1'b1;
@@ -1057,6 +1109,20 @@ module tb;
     endcase
   endfunction
 
+  // Pending extras around the room: none, below it, equal to it, above it, or anything
+  function automatic int unsigned pick_extras(input int unsigned room_words);
+    case ($urandom_range(
+        7
+    ))
+      0, 1: return 0;
+      2: return room_words;
+      3: return (room_words + 3 < WordMax) ? room_words + $urandom_range(1, 3) : WordMax;
+      4: return (room_words > 0) ? $urandom_range(room_words - 1) : 0;
+      5: return WordMax;
+      default: return $urandom_range(WordMax);
+    endcase
+  endfunction
+
   function automatic int unsigned pick_min_grant();
     case ($urandom_range(
         5
@@ -1071,22 +1137,31 @@ module tb;
 
   // Wait for a fresh round start and check its kind and quantum against the reference
   task automatic size_round(input int unsigned round_index, input bit probe,
-                            input int unsigned room_words, input int unsigned weight,
-                            input int unsigned abandon_at, inout int unsigned hits[string]);
+                            input int unsigned room_words, input int unsigned extras,
+                            input int unsigned weight, input int unsigned abandon_at,
+                            inout int unsigned hits[string]);
     int unsigned expect_quantum;
     int unsigned latency;
     int unsigned starts;
     longint unsigned share;
+    longint unsigned left;
 
-    expect_quantum = round_quantum(room_words, weight, min_grant);
+    expect_quantum = round_quantum(room_words, extras, weight, min_grant);
     launch_quantum = expect_quantum;
     starts = seen_round_start;
     if (weight == 0) hits["W = 0"]++;
     else begin
-      share = (longint'(room_words) + weight - 1) / weight;
-      if (share < min_grant) hits["G above ceil(R / W)"]++;
-      if (share > min_grant) hits["ceil(R / W) above G"]++;
-      if (share == min_grant) hits["ceil(R / W) equal to G"]++;
+      left  = (extras < room_words) ? room_words - extras : 0;
+      share = (left + weight - 1) / weight;
+      if (share < min_grant) hits["G above ceil((R - E) / W)"]++;
+      if (share > min_grant) hits["ceil((R - E) / W) above G"]++;
+      if (share == min_grant) hits["ceil((R - E) / W) equal to G"]++;
+      if (extras > room_words) hits["E above R"]++;
+      if (extras == room_words) hits["E = R"]++;
+      if (extras > 0 && extras < room_words) hits["E below R"]++;
+      if (extras > 0 && extras < room_words && share > min_grant)
+        hits["E below R, share above G"]++;
+      if (extras == 0) hits["E = 0"]++;
     end
     if (room_words == 1) hits["R = 1"]++;
     if (room_words == WordMax) hits["R at its maximum"]++;
@@ -1097,6 +1172,7 @@ module tb;
     // Inputs that are no longer valid while the round is sized
     room = WordW'($urandom);
     weight_sum = WeightSumW'($urandom);
+    pending_extras = WordW'($urandom);
 
     for (latency = 1; latency <= StartTimeout; latency++) begin
       if (latency == abandon_at) begin
@@ -1115,8 +1191,8 @@ module tb;
       errors++;
       $error("size: round %0d started %s %b %s %b with quantum %0d, expected %0d %s",
              round_index + 1, "finishing", seen_finishing, "probing", seen_probing,
-             seen_quantum_value, expect_quantum, $sformatf("(R %0d W %0d G %0d)", room_words,
-                                                           weight, min_grant));
+             seen_quantum_value, expect_quantum, $sformatf("(R %0d E %0d W %0d G %0d)", room_words,
+                                                           extras, weight, min_grant));
     end
     checks++;
     if (latency > SizeLatencyMax) begin
@@ -1139,11 +1215,13 @@ module tb;
 
   task automatic size_pass(input bit quick, inout int unsigned hits[string]);
     int unsigned room_words;
+    int unsigned extras;
     int unsigned weight;
     int unsigned abandon_round;
     int unsigned abandon_at;
     int unsigned rounds;
     int unsigned saved;
+    int unsigned kept;
     bit pass_unfinished;
     bit stopped;
     bit more;
@@ -1160,12 +1238,15 @@ module tb;
     abandon_at = ($urandom_range(5) == 0) ? $urandom_range(1, SizeLatencyMax) : 0;
 
     room_words = ($urandom_range(15) == 0) ? 0 : pick_room();
+    extras = pick_extras(room_words);
     weight = pick_weight(room_words, 1);
     shortfall = $urandom_range(15) == 0;
     room = WordW'(room_words);
     weight_sum = WeightSumW'(weight);
+    pending_extras = WordW'(extras);
     pass_unfinished = model_unfinished;
-    saved = model_saved_quantum;
+    kept = model_saved_quantum;
+    saved = (kept > min_grant) ? kept : min_grant;
     launch_quantum = saved;
     phase = PhSurplus;
     phase_start = 1'b1;
@@ -1189,6 +1270,7 @@ module tb;
         if (rounds == 0 && pass_unfinished) begin
           // The finishing round starts in the cycle after the pass start, with no division
           hits["finishing round"]++;
+          if (kept < min_grant) hits["finishing round at a raised minimum grant"]++;
           checks++;
           if (seen_round_start != 1 || !seen_finishing || seen_probing ||
               seen_quantum_value != saved || seen_quantum != 0) begin
@@ -1198,8 +1280,11 @@ module tb;
                    saved);
           end
         end else begin
-          if (pass_unfinished && rounds == 1) hits["fresh round after a finishing round"]++;
-          size_round(rounds, rounds == (pass_unfinished ? 1 : 0), room_words, weight,
+          if (pass_unfinished && rounds == 1) begin
+            hits["fresh round after a finishing round"]++;
+            if (extras > 0) hits["fresh round after a finishing round owing extras"]++;
+          end
+          size_round(rounds, rounds == (pass_unfinished ? 1 : 0), room_words, extras, weight,
                      (rounds == abandon_round) ? abandon_at : 0, hits);
           if (aborted) break;
         end
@@ -1226,6 +1311,10 @@ module tb;
         endcase
         more = rounds < MaxRounds && room_words != 0 && weight != 0;
 
+        // A fresh round that reached its last slot has allocated to every slot it leaves in W,
+        // so only a finishing round, or a round that ends the pass, leaves extras owed
+        extras = (!more || (pass_unfinished && rounds == 1)) ? pick_extras(room_words) : 0;
+
         // A round that the room stopped leaves no room, or no weight after a cut
         stopped = !more && (room_words == 0 || weight == 0) && $urandom_range(1) != 0;
         if (stopped) hits["round stopped"]++;
@@ -1236,6 +1325,7 @@ module tb;
         end
         room = WordW'(room_words);
         weight_sum = WeightSumW'(weight);
+        pending_extras = WordW'(extras);
         round_stopped = stopped;
         model_unfinished = stopped;
         sweep_done = 1'b1;
@@ -1279,9 +1369,15 @@ module tb;
     int unsigned hits[string];
     string kinds[] = '{
         "W = 0",
-        "G above ceil(R / W)",
-        "ceil(R / W) above G",
-        "ceil(R / W) equal to G",
+        "G above ceil((R - E) / W)",
+        "ceil((R - E) / W) above G",
+        "ceil((R - E) / W) equal to G",
+        "E = 0",
+        "E below R",
+        "E below R, share above G",
+        "E = R",
+        "E above R",
+        "fresh round after a finishing round owing extras",
         "R = 1",
         "R at its maximum",
         "W at its maximum",
@@ -1299,6 +1395,7 @@ module tb;
         "ended with W = 0",
         "round stopped",
         "finishing round",
+        "finishing round at a raised minimum grant",
         "finishing round alone",
         "fresh round after a finishing round",
         "skipped with a round unfinished"
@@ -1364,6 +1461,12 @@ module tb;
              finishing_rounds, finishing_only, fresh_after_finishing, "rounds)");
     $display("rounds: %0d slots passed over, %0d rounds stopped by room 0, %0d %s", passed_visits,
              stopped_at_room, abandoned_unfinished, "abandoned passes left a round unfinished");
+    $display("rounds: %0d fresh rounds owing extras, %0d with E at or above R, %0d %s",
+             extras_rounds, extras_over_rounds, extras_passed, "passed-over slots owing extras");
+    if (extras_rounds == 0 || extras_over_rounds == 0 || extras_passed == 0) begin
+      errors++;
+      $error("rounds: pending extras never reached some case");
+    end
     if (finishing_rounds == 0 || finishing_only == 0 || fresh_after_finishing == 0 ||
         passed_visits == 0 || stopped_at_room == 0 || finishing_turns == 0 ||
         abandoned_unfinished == 0) begin
@@ -1572,6 +1675,10 @@ module tb;
     passed_visits = 0;
     stopped_at_room = 0;
     abandoned_unfinished = 0;
+    extras_rounds = 0;
+    extras_over_rounds = 0;
+    extras_passed = 0;
+    pending_extras = '0;
     open_turns = 0;
     open_served = 0;
     pass_active = 0;

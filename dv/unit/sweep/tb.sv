@@ -47,6 +47,7 @@ module tb;
   logic        rst_n;
   int unsigned cycle;
   int unsigned errors;
+  int unsigned checks;
 
   initial begin
     clk = 1'b0;
@@ -112,6 +113,7 @@ module tb;
   logic                                    done;
   logic       [      WordW-1:0]            room;
   logic       [ WeightSumW-1:0]            weight_sum;
+  logic       [      WordW-1:0]            pending_extras;
   logic                                    shortfall;
   logic                                    resume_valid;
   logic       [      SlotW-1:0]            resume_slot;
@@ -197,6 +199,7 @@ module tb;
       .done          (done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
@@ -279,6 +282,7 @@ module tb;
   // Random stimulus; a light load leaves room after the first surplus round
   int demand_top;
   bit craft_rounds;
+  int craft_extras;
 
   function automatic int pick(input int low, input int high);
     return low + int'($urandom_range(high - low));
@@ -408,6 +412,12 @@ module tb;
     int bypass_hits;
     int finishing_rounds;
     int passed_slots;
+    int extras_same_onu;
+    int extras_opened_later;
+    int extras_ploam;
+    int extras_passed;
+    int extras_over_room;
+    int extras_fresh;
   } reach_t;
 
   reach_t reach;
@@ -422,6 +432,9 @@ module tb;
   // Model of the allocation rules, written from the specification
   int      m_room;
   int      m_weight;
+  int      m_extras;
+  bit      m_counted       [NumOnu];
+  int      m_last_join     [NumOnu];
   bit      m_shortfall;
   bit      m_open          [NumOnu];
   bit      m_fixed_open    [NumOnu];
@@ -467,6 +480,39 @@ module tb;
     return words;
   endfunction
 
+  // Pending extras of a slot as it joins the weight sum: its DBRu word while it has no
+  // allocation, and the burst's overhead and PLOAMu words for the first slot of its ONU to join
+  // while the burst is closed
+  function automatic void join_extras(input int slot, input bit passed);
+    int onu;
+    int words;
+    onu   = onu_of(slot);
+    words = 0;
+    if (!image_tc[slot].state.alloc && !m_open[onu] && m_last_join[onu] == slot - 1) begin
+      reach.extras_same_onu++;
+    end
+    m_last_join[onu] = slot;
+    if (!image_tc[slot].state.alloc && image_tc[slot].live.src == SrcReport) words += 1;
+    if (!m_counted[onu] && !m_open[onu]) begin
+      words += int'(overhead[image_onu[onu].live.profile]);
+      if (m_armed[onu] && !m_charged[onu]) begin
+        words += PloamWords;
+        reach.extras_ploam++;
+      end
+      m_counted[onu] = 1'b1;
+    end
+    if (passed && words > 0) reach.extras_passed++;
+    m_extras = min2(m_extras + words, MaxWord);
+  endfunction
+
+  function automatic void clear_extras();
+    m_extras = 0;
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      m_counted[onu]   = 1'b0;
+      m_last_join[onu] = -2;
+    end
+  endfunction
+
   function automatic void allocate(input int slot, input int data, input bit fixed);
     tc_entry_t entry;
     int        onu;
@@ -491,6 +537,7 @@ module tb;
         end
         m_open[onu] = 1'b1;
         if (fixed) m_fixed_open[onu] = 1'b1;
+        if (m_counted[onu]) reach.extras_opened_later++;
       end
       image_onu[onu].list.head = SlotW'(slot);
       if (fixed) image_onu[onu].list.fixed_head = SlotW'(slot);
@@ -637,6 +684,7 @@ module tb;
     lane = (int'(pass_ctx.frame) + 1) % 4;
     target = (int'(pass_ctx.frame) + 1) % 256;
     m_weight = 0;
+    clear_extras();
     for (int slot = 0; slot < NumTcont; slot++) begin
       hint_rec_t hint;
       tc_conf_t  conf;
@@ -681,14 +729,17 @@ module tb;
       granted = int'(image_tc[slot].state.grant);
       if (conf.weight > 0 && demand > granted && int'(conf.max_words) > granted) begin
         m_weight += int'(conf.weight);
+        join_extras(slot, 1'b0);
       end
     end
   endfunction
 
-  // Quantum of a fresh round, from the room and weight sum at its start
+  // Quantum of a fresh round, from the room, weight sum and pending extras at its start
   function automatic int model_quantum();
+    int share;
     if (m_weight == 0) return int'(sched.min_grant);
-    return max2((m_room + m_weight - 1) / m_weight, int'(sched.min_grant));
+    share = max2(m_room - m_extras, 0);
+    return max2((share + m_weight - 1) / m_weight, int'(sched.min_grant));
   endfunction
 
   // One surplus round from slot 0; false when the room stopped it before its last slot (a cut,
@@ -705,6 +756,7 @@ module tb;
     min_grant = int'(sched.min_grant);
     turn = m_turn_open && finish_round;
     m_turn_open = 1'b0;
+    clear_extras();
     for (int slot = 0; slot < NumTcont; slot++) begin
       tc_entry_t entry;
       int        got;
@@ -728,8 +780,10 @@ module tb;
         if (eligible(
                 slot
             ) && entry.live.weight != '0 && entry.state.demand > entry.state.grant &&
-                entry.live.max_words > entry.state.grant)
+                entry.live.max_words > entry.state.grant) begin
           next_weight += int'(entry.live.weight);
+          join_extras(slot, 1'b1);
+        end
         continue;
       end
       if (!eligible(slot)) begin
@@ -788,7 +842,10 @@ module tb;
       end else begin
         image_tc[slot].state.deficit = DeficitW'(allowance - longint'(grant));
       end
-      if (demand - got - grant > 0 && maximum - got - grant > 0) next_weight += weight;
+      if (demand - got - grant > 0 && maximum - got - grant > 0) begin
+        next_weight += weight;
+        join_extras(slot, 1'b0);
+      end
       if (m_resume == slot) begin
         reach.cuts++;
         m_turn_open = 1'b1;
@@ -892,6 +949,7 @@ module tb;
       end
     end
     errors += mismatches;
+    checks++;
   endtask
 
   function automatic string show_counts(input counts_t counts);
@@ -943,9 +1001,14 @@ module tb;
       errors++;
       $error("%s: shortfall %b, expected %b", what, shortfall, m_shortfall);
     end
+    checks += 4;
     if (with_weight && int'(weight_sum) != m_weight) begin
       errors++;
       $error("%s: weight sum %0d, expected %0d", what, weight_sum, m_weight);
+    end
+    if (with_weight && int'(pending_extras) != m_extras) begin
+      errors++;
+      $error("%s: pending extras %0d, expected %0d", what, pending_extras, m_extras);
     end
     if (open_vec !== open_expected || fixed_open_vec !== fixed_expected) begin
       errors++;
@@ -953,6 +1016,7 @@ module tb;
              open_expected, fixed_expected);
     end
     check_counts(what);
+    checks++;
   endfunction
 
   // Sweep control as the frame sequencer and the surplus unit drive it
@@ -1079,7 +1143,11 @@ module tb;
       if (finish_round) reach.finishing_rounds++;
       else fresh_seen = 1'b1;
       clear_seen();
-      round_quantum = finish_round ? m_saved_quantum : model_quantum();
+      round_quantum = finish_round ? max2(m_saved_quantum, int'(sched.min_grant)) : model_quantum();
+      if (!finish_round) begin
+        if (m_extras > m_room) reach.extras_over_room++;
+        if (m_extras > 0) reach.extras_fresh++;
+      end
       m_saved_quantum = round_quantum;
       first = m_resume;
       start_turn = m_turn_open;
@@ -1126,6 +1194,9 @@ module tb;
       if (fresh || chance(10)) begin
         image_tc[slot].shadow = random_conf(slot);
         image_tc[slot].live   = random_conf(slot);
+
+        // Runs of T-CONTs on one ONU, which reach the charge step back to back
+        if (slot > 0 && chance(30)) image_tc[slot].live.onu = image_tc[slot-1].live.onu;
       end
       if (demand_top < 100 && image_tc[slot].live.weight != '0) begin
         image_tc[slot].live.weight = WeightW'(pick(1, 4));
@@ -1155,6 +1226,7 @@ module tb;
       if (!HasHints) image_tc[slot].hint = '0;
     end
     if (craft_rounds) craft_second_round();
+    if (craft_extras != 0) craft_pending(craft_extras == 2);
     @(negedge clk);
     for (int onu = 0; onu < NumOnu; onu++) begin
       ploam_armed[onu]   = m_armed[onu];
@@ -1187,6 +1259,50 @@ module tb;
       entry.state.rpt_age = '0;
       entry.state.deficit = '0;
       entry.state.poll_age = '0;
+      entry.stat[lane].valid = 1'b0;
+      entry.hint = '0;
+      image_tc[slot] = entry;
+    end
+  endfunction
+
+  // Runs of four T-CONTs per ONU that the fixed sweep leaves alone and that keep their demand, so
+  // that whole closed bursts join the weight sum of round 1. With room, the last T-CONT of some
+  // runs has an assured rate and opens its burst after the others have counted it. With little
+  // room, the pending extras exceed it.
+  function automatic void craft_pending(input bit tight);
+    int lane;
+    lane   = (int'(pass_ctx.frame) + 1) % 2;
+    prefix = tight ? WordW'(FrameWords - pick(10, 80)) : '0;
+
+    // Round 1 is then a fresh one, which the sequencer may choose since the engine keeps no
+    // record of unfinished rounds
+    if (tight) begin
+      m_turn_open  = 1'b0;
+      m_unfinished = 1'b0;
+    end
+    sched.poll_interval = PollW'(4);
+    for (int profile = 0; profile < MaxProfiles; profile++) begin
+      overhead[profile] = WordW'(pick(10, 25));
+    end
+    for (int onu = 0; onu < NumOnu; onu++) image_onu[onu].live.active = 1'b1;
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      entry = image_tc[slot];
+      entry.live.valid = 1'b1;
+      entry.live.onu = OnuW'((slot / 4) % NumOnu);
+      entry.live.src = chance(60) ? SrcReport : SrcMonitor;
+      entry.live.hint_en = 1'b0;
+      entry.live.fixed_rate = '0;
+      entry.live.assured_rate = (!tight && slot % 4 == 3 && chance(50)) ? RateW'(pick(256, 2560)) :
+          '0;
+      entry.live.max_words = WordW'(MaxWord);
+      entry.live.weight = WeightW'(pick(1, 8));
+      entry.state.demand = WordW'(pick(50, 200));
+      entry.state.grant = '0;
+      entry.state.grant_fixed = '0;
+      entry.state.rpt_age = '0;
+      entry.state.poll_age = '0;
+      entry.state.deficit = '0;
       entry.stat[lane].valid = 1'b0;
       entry.hint = '0;
       image_tc[slot] = entry;
@@ -1269,6 +1385,7 @@ module tb;
     if (!$value$plusargs("TEST=%s", test)) test = "sweep_basic";
     passes = 24;
     demand_top = 500;
+    craft_extras = 0;
     void'($value$plusargs("PASSES=%d", passes));
 
     // The stage registers hold no data before the first slot, so the checks inside the
@@ -1283,6 +1400,7 @@ module tb;
     sweeps_timed = 0;
     started = 1'b0;
     reach = '0;
+    checks = 0;
     m_resume = 0;
     intake_valid = 1'b0;
     intake_req = '0;
@@ -1327,6 +1445,7 @@ module tb;
           intake_percent = (pass % 2 == 0) ? 0 : 30;
           demand_top = (pass % 3 == 2) ? 40 : 500;
           craft_rounds = (pass == passes / 2);
+          craft_extras = (pass % 6 == 1) ? 1 : 0;
           new_pass(pass == 0, 1'b0);
           run_pass($sformatf("pass %0d", pass));
         end
@@ -1336,6 +1455,7 @@ module tb;
         for (int pass = 0; pass < passes; pass++) begin
           stall_percent  = (pass % 3 == 2) ? 30 : 0;
           intake_percent = (pass % 3 == 2) ? 30 : 0;
+          craft_extras   = (pass % 6 == 1) ? 2 : 0;
           new_pass(pass == 0, chance(70));
           run_pass($sformatf("pass %0d", pass));
         end
@@ -1364,16 +1484,24 @@ module tb;
              reach.bypass_hits, reach.open_turns);
     $display("reached: %0d finishing rounds, %0d slots passed over", reach.finishing_rounds,
              reach.passed_slots);
+    $display("reached: extras %0d %s, %0d %s, %0d %s, %0d %s, %0d %s, %0d %s", reach.extras_fresh,
+             "fresh rounds owing extras", reach.extras_same_onu,
+             "joins right behind a slot of the same closed burst", reach.extras_opened_later,
+             "bursts opened after they were counted", reach.extras_ploam, "with PLOAMu",
+             reach.extras_passed, "from passed-over slots", reach.extras_over_room,
+             "fresh rounds with E above R");
     if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
         reach.later_rounds == 0 || reach.bypass_hits == 0 || reach.open_turns == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 ||
-        (HasHints && reach.hints_used == 0)))
+        (HasHints && reach.hints_used == 0) || reach.extras_fresh == 0 ||
+        reach.extras_same_onu == 0 || reach.extras_opened_later == 0 || reach.extras_ploam == 0))
     begin
       errors++;
       $error("sweep_basic missed a scenario");
     end
     if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0 ||
-        reach.finishing_rounds == 0 || reach.passed_slots == 0)) begin
+        reach.finishing_rounds == 0 || reach.passed_slots == 0 || reach.extras_passed == 0 ||
+        reach.extras_over_room == 0)) begin
       errors++;
       $error("sweep_tight missed a scenario");
     end
@@ -1381,6 +1509,11 @@ module tb;
       $display("worst sweep without contention: %0d cycles for %0d slots (limit %0d)",
                worst_cycles, NumTcont, 2 * NumTcont + SweepSlack);
     end
+    if (checks == 0) begin
+      errors++;
+      $error("%s: no checks ran", test);
+    end
+    $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
       $fatal(1, "%s: %0d errors", test, errors);
     end
