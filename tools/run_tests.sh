@@ -90,7 +90,9 @@ run_one() {
     unit:*)
       flist=${kind#unit:}
       top=tb
-      label=unit_$(basename "$(dirname "$flist")")
+      # The whole list path names the log, so that two lists in one folder, or two folders of
+      # the same name, never share one
+      label=unit_$(echo "${flist%.f}" | tr '/' '_')
       ;;
     *)
       flist=
