@@ -738,6 +738,11 @@ maximum stops below that level gets exactly what it can take. Over 64 overloaded
 steady population, each T-CONT's surplus stays within one quantum of its share, where one quantum
 is its weight times the largest round quantum of those frames.
 
+Under overload the rounds fill the room whenever the T-CONTs that their demand or maximum stops
+below the fair level fall into at most three groups, each of equal remaining words per unit of
+weight, because each group leaves W in one round. A population with more such groups can end its
+four rounds with room left.
+
 A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset, with
 no round unfinished. The quantum of the first fresh round is shown in QUANTUM.
 
