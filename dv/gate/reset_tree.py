@@ -65,12 +65,13 @@ def main():
     faults = []
     counts = collections.Counter()
 
-    # Clock pins
+    # Clock pins. The clock tree may build a stage from a pair of inverters, so an even number
+    # of inversions is a buffer.
     for kind, name, pins in cells:
         for pin in CLOCK_PINS:
             if pin in pins:
-                source, _ = trace(pins[pin], drivers, aliases, inverters=False)
-                if source == args.clock:
+                source, inversions = trace(pins[pin], drivers, aliases, inverters=True)
+                if source == args.clock and inversions % 2 == 0:
                     counts["clock"] += 1
                 else:
                     faults.append(f"{name} ({kind}) {pin}: not from {args.clock} through buffers")
