@@ -789,6 +789,12 @@ module olv_sweep_charge
   olv_sweep_charge_done_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!wr_done || post_valid) && (!link_done || post_link));
+
+  // The resume pointer moves only for a surplus allocation or cut, one event per slot
+  olv_sweep_charge_resume_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_valid |-> $past(
+      mode == SweepSurplus && fire && !abandon
+  ));
 `endif
 
 endmodule
