@@ -33,10 +33,13 @@ without failing.
    * - The layout's timing uses one view of the SRAM macros at both corners
      - The fakeram Liberty files have a single view (0.7 V, 25 C). The layout stops after detailed
        route: no GDS is merged and no DRC deck beyond the router's own is run.
-   * - The synthesis estimate of setup slack moves by up to about 100 ps between runs with small
-       RTL changes
-     - One run in this work reported -95.3 ps for co; the routed layout of the same RTL met
-       timing with +583.8 ps. The README gives the figures of the final run.
+   * - Setup slack before placement: co -24.2 ps at the slow corner, against not negative
+       (``make synth``)
+     - The worst path is the surplus room loop through the grant logic, which the pending extras
+       did not touch; the estimate on that path moves by tens of picoseconds between runs with
+       small RTL changes (+47.0 ps for the same path one commit earlier). The routed co layout
+       meets setup with +692.3 ps and hold with +41.4 ps at the slow corner (``make pnr
+       PNR_BUILD=co``). No attempt was made to move the estimate.
    * - After a pass abandoned by an early strobe, or cut by the deadline inside the assured sweep or
        the surplus rounds, the testbench may check invariants only
      - The specification leaves the state of slots that such a pass did not reach to timing, and

@@ -5,7 +5,8 @@ T-CONTs on 256 ONUs and recomputes the whole upstream bandwidth map in every 125
 allocation-status reports of the previous frame. A guaranteed pass (fixed, then assured bandwidth)
 comes first, then a weighted deficit-round-robin surplus pass, and the grants are packed into one
 burst per ONU as BWmap allocation records. It runs on one 311.04 MHz clock, one cycle per upstream
-word, and is built for ASAP7.
+word, and is built for ASAP7. This is release 1.0 of the allocator; its open items are in the known
+issues.
 
 ```
               APB                        quiet requests        schedule hints (co)
@@ -41,7 +42,9 @@ word, and is built for ASAP7.
 - Demand from DBRu reports, reconciled exactly against every map sent since the report's frame,
   aged out after four frames, and estimated from received words for T-CONTs that do not report.
 - Fixed and assured rates with 1/256-word credit, and a surplus pass of up to four weighted DRR
-  rounds with maxima, a minimum grant and deficits carried between frames.
+  rounds, each sized from the room and weight left at its start (water filling), with maxima, a
+  minimum grant, deficits carried between frames, and a round that the room cut finished first in
+  the next frame.
 - One burst per ONU: burst overhead, PLOAMu words and DBRu words are charged once, StartTimes are
   packed back to back, and quiet windows (also across a frame edge) are carved out at the start of
   a frame.
@@ -85,17 +88,20 @@ well; `make synth` only reports its figures, which are read against the targets 
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 10,310 cycles | `make test VARIANT=sr TEST=worst_case` |
-| The same with maxima that keep all four surplus rounds sweeping every slot | within 30,000 cycles | 17,503 cycles | `make test VARIANT=sr TEST=worst_rounds` |
+| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 12,358 cycles | `make test VARIANT=sr TEST=worst_case` |
+| The same with maxima that keep all four surplus rounds sweeping every slot | within 30,000 cycles | 17,557 cycles | `make test VARIANT=sr TEST=worst_rounds` |
 | Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 99.974% (lowest of 15 maps) | `make test VARIANT=sr TEST=overload_fill` |
+| The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked case among the maps | at least 99% | 99.954% (lowest of 24 maps, seeds 1 and 2) | `make test VARIANT=sr TEST=overload_mixed SEED=2` |
+| The same under nested caps in four groups, outside the populations four rounds fill (see the specification) | not required | 69.868%, a known issue | `make test VARIANT=sr TEST=overload_nested` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
-| Surplus of each T-CONT over 64 overloaded frames | within one quantum of its weighted share | 0.93 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
+| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.97 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
+| The same with weights 1 to 16 and low maxima | within one quantum | 11.33 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_mixed` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 25,996, co 27,134 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +38.9 ps, co +83.5 ps | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 34,129 of 34,129 and 0, co 37,303 of 37,303 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +644.2 and +55.1 ps, co +535.7 and +64.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,328.3 and +4.4 ps, co +1,346.3 and +9.8 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 27,336, co 29,901 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +116.6 ps, co -24.2 ps, missed for co (known issues) | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 34,469 of 34,469 and 0, co 40,913 of 40,913 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +651.3 and +50.4 ps, co +692.3 and +41.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,399.6 and +7.1 ps, co +1,361.7 and +4.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes, 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.5% branches, 28 of 28 cover points | `make coverage` |
@@ -104,9 +110,9 @@ well; `make synth` only reports its figures, which are read against the targets 
 Under plain overload the first surplus round already fills the frame, so the map is done early.
 The second row caps all but 24 T-CONTs just above their guarantee, so that four full surplus
 sweeps run, which is the longest pass the rules allow. The layout figures are for the whole block
-at 50% core utilisation (sr 230.5 um square with 33 SRAM macros, co 276.3 um square with 49), after
+at 50% core utilisation (sr 231.5 um square with 33 SRAM macros, co 277.5 um square with 49), after
 detailed route, with the macros' single timing view at both corners. The cell counts after layout
-(sr 31,728, co 34,226) include the buffers added by timing and hold repair.
+(sr 32,019, co 37,792) include the buffers added by timing and hold repair.
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
