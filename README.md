@@ -104,7 +104,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Worst setup and hold slack after routing, fast corner | not negative | sr +1,399.6 and +7.1 ps, co +1,361.7 and +4.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes, 40,243 cycles without an unknown control output | `make gate` |
-| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.5% branches, 28 of 28 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.8% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 22 killed, 8 proved equivalent, none waived | `make mutants` |
 
 Under plain overload the first surplus round already fills the frame, so the map is done early.
