@@ -33,8 +33,9 @@ def read_netlist(path):
     return cells, drivers, aliases
 
 
-def trace(net, drivers, aliases, inverters):
-    """Follows a net back through assigns and buffers; returns the source and the inversions."""
+def trace(net, drivers, aliases):
+    """Follows a net back through assigns, buffers and inverters; returns the source and the
+    inversions."""
     inversions = 0
     for _ in range(10000):
         if net in aliases:
@@ -46,7 +47,7 @@ def trace(net, drivers, aliases, inverters):
         kind, _, pins = cell
         if kind.startswith(("BUF", "HB")) and "A" in pins:
             net = pins["A"]
-        elif inverters and kind.startswith(("INV", "CKINV")) and "A" in pins:
+        elif kind.startswith(("INV", "CKINV")) and "A" in pins:
             net = pins["A"]
             inversions += 1
         else:
@@ -70,7 +71,7 @@ def main():
     for kind, name, pins in cells:
         for pin in CLOCK_PINS:
             if pin in pins:
-                source, inversions = trace(pins[pin], drivers, aliases, inverters=True)
+                source, inversions = trace(pins[pin], drivers, aliases)
                 if source == args.clock and inversions % 2 == 0:
                     counts["clock"] += 1
                 else:
@@ -82,7 +83,7 @@ def main():
     for kind, name, pins in cells:
         for pin in ASYNC_PINS:
             if pin in pins:
-                source, inversions = trace(pins[pin], drivers, aliases, inverters=True)
+                source, inversions = trace(pins[pin], drivers, aliases)
                 if source == args.reset and inversions == 0:
                     synchronizers.add(name)
 
@@ -91,7 +92,7 @@ def main():
         for pin in ASYNC_PINS:
             if pin not in pins:
                 continue
-            source, inversions = trace(pins[pin], drivers, aliases, inverters=True)
+            source, inversions = trace(pins[pin], drivers, aliases)
             if isinstance(source, tuple):
                 source_kind, source_name, _ = source
                 if source_kind.startswith("TIEHI") and inversions % 2 == 0:
