@@ -295,8 +295,9 @@ applied in part, and the next pass starts after it.
 A deadline before the end of the fixed sweep (in the drain, commit or fixed phase) lets the fixed
 sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass
 cut short by the deadline after the fixed sweep leaves every slot as far as its assured sweep and
-surplus rounds got, which depends on cycle timing. That covers the deficits and the resume
-pointer, which can be read back with READ_TCONT and RESUME (whose bit 16 shows an open turn and bit 17 an unfinished round), and
+surplus rounds got, which depends on cycle timing. That covers the deficits, the level L (as
+set by the rounds that started) and the resume pointer, which can be read back with READ_TCONT,
+LEVEL and RESUME (whose bit 16 shows an open turn and bit 17 an unfinished round), and
 also the assured-credit fractions, the hints consumed, the probes made (and so the poll ages) and
 the SHORTFALL count, which cannot. A pass
 abandoned by a strobe leaves each slot as far as its sweeps got. Records that its fixed sweep did
@@ -463,6 +464,10 @@ ignored without error, except where a write is said to clear.
      - RESUME
      - RO
      - [9:0] surplus resume pointer, [16] its turn is open, [17] a round is unfinished
+   * - 0x06C
+     - LEVEL
+     - RO
+     - [23:0] carried level L of the surplus rounds, in 1/256 of a word
    * - 0x070
      - MAP_CYCLES
      - RO, write clears [31:16]
@@ -470,7 +475,8 @@ ignored without error, except where a write is said to clear.
    * - 0x074
      - QUANTUM
      - RO
-     - quantum of the first fresh round of the latest pass, 0 if none ran
+     - [23:0] quantum of the first fresh round of the latest pass, in 1/256 of a word per unit
+       of weight, 0 if none ran
    * - 0x078
      - LIVE_PARAM
      - RO
@@ -492,7 +498,7 @@ Queued read results. For READ_TCONT: RD_DATA0 holds the shadow Alloc-ID [13:0], 
 source [25:24], hint enable [26] and valid [27]; RD_DATA1 the shadow fixed rate, RD_DATA2 the
 shadow assured rate, RD_DATA3 the shadow maximum [15:0] and weight [23:16]; RD_DATA4 to RD_DATA7
 the live copy in the same layout; RD_DATA8 the demand [15:0] and the data words granted in the
-most recently built map [31:16]; RD_DATA9 the deficit [23:0]. For READ_ONU: RD_DATA0 holds the
+most recently built map [31:16]; RD_DATA9 the deficit [23:0] in 1/256 of a word. For READ_ONU: RD_DATA0 holds the
 shadow active bit [0] and profile [2:1], and the live active bit [8] and profile [10:9]. Pushing
 a read clears STATUS.read done; it is set when the read has executed.
 
@@ -660,91 +666,157 @@ For each slot:
 3. If the want is above 0: when R is below the extras, nothing is granted; otherwise the grant is
    the lesser of the want and R less the extras. A grant of 0 makes no allocation. A grant below
    the want counts as a shortfall.
-4. The slot joins the weight sum W of round 1 when it is eligible, its weight is above 0, its
-   demand exceeds its data words granted so far, and its maximum exceeds them too.
+4. The slot joins the weight sum W of the surplus rounds when it is eligible, its weight is above
+   0, its demand exceeds its data words granted so far, and its maximum exceeds them too. Such a
+   slot is open for surplus. The sums that the assured sweep gathers for the first fresh round
+   are given under `Level of the first fresh round`_.
 
 Hinted words beyond the assured credit compete in the surplus rounds like any other demand.
 
 Surplus rounds
 ~~~~~~~~~~~~~~
 
-If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs.
-Otherwise the pass runs up to four rounds. A round visits slots in index order, and each round
-has its own quantum Q. A fresh round visits every slot from 0 to N-1, and its quantum is set at
-its start from the room R, the weight sum W and the pending extras E at that moment and the
-minimum grant G: Q is G when W = 0, and otherwise the larger of ceil((R - E) / W) and G, with
-R - E taken as 0 when E exceeds R. W is the sum of the weights of the eligible slots with weight
-above 0 whose data words so far are below both their demand and their maximum. This is water
-filling. A round offers the room left in proportion to weight, the slots that reach their demand
-or maximum drop out of W, and the next round shares what they left among the others.
+The surplus rounds are water filling carried out as deficit round robin. Every quantity of the
+rounds is kept in 1/256 of a word: the quantum Q of a round (per unit of weight), the carried
+level L, every deficit and every allowance. These fields are 24 bits wide and saturate at
+2^24 - 1. Grants are whole words, and the fractions stay in the deficits.
 
-E is the room that the first allocations of the round will spend on extras, so that one round
-fits in the frame. It is gathered by the sweep that builds W (the assured sweep, or the round
-before), in slot order. A slot that joins W adds one DBRu word if it is report-sourced and has
-no allocation yet in this map, and the first slot of an ONU to join W while that ONU's burst is
-not open adds the overhead of the ONU's live profile, plus 12 words if the ONU has a PLOAMu
-request pending. E can count an ONU whose burst a later slot of the same sweep opens, which only
-makes Q smaller. After a fresh round that reached slot N-1 every slot of W has an allocation,
-so E is 0 for the rounds after it.
+If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs and L
+keeps its value. Otherwise the pass runs up to four rounds. A round visits slots in index order
+with one quantum. A fresh round visits every slot from 0 to N-1. A round that the room stopped
+before its last slot is unfinished, and the next pass that runs surplus rounds finishes it before
+anything else: its first round visits only the slots from the resume pointer P to N-1, at the
+quantum of the unfinished round. Slots below P are passed over in that round (no grant, no change
+to their deficit). Fresh rounds follow. Round r+1 runs when round r reached slot N-1 and ended
+with W above 0 and R above 0, and at most four rounds run in a pass, a finishing round included.
+So each round, whichever pass it ends in, gives every slot exactly one visit at its quantum.
 
-A round that the room stops before its last slot is unfinished, and the next pass that runs
-surplus rounds finishes it before anything else: its first round visits only the slots from the
-resume pointer P to N-1, with the quantum of the unfinished round (or G, if a commit has since
-raised G above it). Slots below P are passed over in that round (no grant, no change to their
-deficit). Every fresh round then starts from slot 0.
-So each round, whichever pass it ends in, gives every slot exactly one visit at that round's
-quantum, and a slot that the room cut loses no visit to a slot that came earlier in the ring.
-Round r+1 runs when round r reached slot N-1 and ended with W above 0 and R above 0, and at most
-four rounds run in a pass, a finishing round included.
+Grants of one visit
+^^^^^^^^^^^^^^^^^^^
 
-For example, take 1,024 backlogged slots of weight 1 with no guarantee, 1,000 of them with a
-maximum of 10 words and 24 uncapped, 256 bursts of 40 overhead words and a DBRu each, and F =
-38,880. With no round unfinished, round 1 has E = 11,264 and Q = ceil(27,616 / 1,024) = 27. It
-spends 11,264 words on overhead and DBRu, 10,000 on the capped slots and 648 on the others, and
-leaves R = 16,968 with W = 24 and E = 0. Round 2 has Q = 707 and fills the frame exactly.
-
-For each visited eligible slot, with its data words so far x, demand D and maximum M:
+For a visited eligible slot of weight w, with data words so far x, demand D, maximum M and
+deficit d, the remaining words are D - x and M - x. The candidate of an allowance A is
+c(A) = min(floor(A / 256), D - x, M - x). A candidate passes the minimum-grant test when it is
+above 0 and either x + c >= G, or c = D - x, or c = M - x. So the minimum grant G is tested on
+the T-CONT's record in the map, not on the increment of one round.
 
 * Probe (first fresh round only): a monitor-sourced slot with demand 0, a maximum above 0, no
   allocation yet in this map and a poll age at least the poll interval is offered a probe of
   min(G, M) data words, made when its cost fits in R. A probe does not change the deficit or the
   resume pointer.
-* Otherwise, when the weight w is above 0, D > x and M > x: the allowance A is the deficit plus
-  w times Q (saturating at 2^24 - 1), and the want is min(A, D - x, M - x). The one exception is
-  the slot at P in a finishing round when the unfinished round ended by cutting that slot (its
-  turn is open) and its deficit is at least G: its allowance is the deficit alone. A cut leaves
-  at least G owed, so the deficit can only be below G there when a commit has raised G since the
-  cut, and the slot then takes an ordinary turn.
+* Otherwise, when the slot is open for surplus: the allowance A is d + w * Q. The one exception
+  is the slot at P in a finishing round when the unfinished round ended by cutting that slot (its
+  turn is open): its allowance is d alone, because the cut round already added its quantum.
+  With c = c(A):
 
-  * When the want and the extras fit in R, the grant g is the want. The allocation is made and P
+  * When c does not pass the test, nothing is granted and the deficit becomes A. The T-CONT is
+    held: its allowance grows round by round, across frames too, until a record of G fits.
+  * When c passes and c plus the extras fits in R, the grant g is c. The allocation is made and P
     becomes the slot after this one (0 after slot N-1).
-  * Otherwise the slot is cut: g is 0 when R is below the extras, and otherwise the lesser of
-    R - extras and the want less G; a g below G becomes 0. So a cut always leaves at least G
-    owed. A grant above 0 is an allocation. P becomes this slot, its turn is open, and the
-    surplus rounds end here: no further slot is visited and no further round runs.
+  * When c passes and does not fit, the slot is cut: g is R less the extras, or 0 when R is below
+    the extras, and g becomes 0 when x + g < G. A grant above 0 is an allocation. P becomes this
+    slot, its turn is open, and the surplus rounds end here: no further slot is visited and no
+    further round runs. A cut leaves less than G plus one burst's extras unused.
 
-  The deficit becomes 0 when g equals D - x or M - x, and A - g otherwise.
+  The deficit becomes 0 when g equals D - x or M - x, and A - 256 * g otherwise.
 * Otherwise the deficit becomes 0.
 
 The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
-unless that happened at slot N-1. A pass that ends this way, or by a cut, leaves
-its round unfinished with P on the first slot not fully served, so the slot that the room cut is
-served first next time from what it was owed, and no slot gathers allowance in a round that has
-no room left for it. The turn is open from the cut until the finishing round visits the slot.
+unless that happened at slot N-1, with P on the slot after the last allocation. The turn is open
+from a cut until the finishing round visits the slot.
+
+A slot that is not eligible has its deficit set to 0. A held report-sourced T-CONT sends no DBRu,
+and its report is kept fresh by the poll of the fixed sweep for a demand above 0 and a report age
+of at least 2, so its deficit survives the report aging.
+
+Level of the first fresh round
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The carried level L is the sum of the quanta of the rounds of the last pass that ran surplus
+rounds, its finishing round included. It is what a T-CONT of weight 1 that nothing capped received
+in that pass. L is 0 after reset, and it is set when each round starts: the first round of a pass
+sets L to its own quantum, and each later round adds its quantum. A pass that runs no surplus
+round leaves L unchanged. The first fresh round starts from L, so that under a steady population
+it lands at or near the fair level in one step.
+
+For every slot that joins W, the assured sweep gathers six sums in slot order:
+
+* W, the sum of the weights.
+* E, the pending extras of every slot that joins W: one DBRu word if it is report-sourced and has
+  no allocation yet in this map, and, for the first slot of an ONU to join W while that ONU's
+  burst is not open, the overhead of the ONU's live profile plus 12 words if the ONU has a PLOAMu
+  request pending.
+* S, the sum of the deficits d (in 1/256 of a word).
+* The candidate at level L, c_L = c(A_L), with A_L = d + w * L, or d + w * (L + Q_f) for a slot at
+  or past P when a round is unfinished with quantum Q_f, except for the slot at P when its turn is
+  open. So c_L is what the slot would take by the end of the first fresh round if that round's
+  quantum were L.
+* F, the sum of c_L over the slots whose c_L passes the minimum-grant test.
+* E_L, the extras, counted as for E, of only the slots whose c_L passes the test (the overhead of
+  an ONU once, for its first such slot).
+* W_L, the sum of the weights of the slots with c_L below both D - x and M - x, whom level L
+  leaves short.
+
+E and E_L saturate at 65,535. W, W_L, S and F are kept in full. With R as the assured sweep left
+it, the quantum of the first fresh round is:
+
+* L + floor(256 * (R - E_L - F) / W_L) when L > 0, W_L > 0 and E_L + F <= R (a step up);
+* L - ceil(256 * (E_L + F - R) / W_L), floored at 0, when L > 0, W_L > 0 and E_L + F > R (a step
+  down);
+* L when L > 0, W_L = 0 and E_L + F <= R;
+* otherwise (L = 0, or W_L = 0 and E_L + F > R) floor((256 * (R - E) - S) / W), floored at 0,
+  or 0 when W = 0.
+
+The words granted as a function of the quantum are concave, so both steps land at or below the
+room, apart from whole-word rounding, which the cut absorbs. The first fresh round has this
+quantum also after a finishing round, whose grants F already counts.
+
+Later rounds
+^^^^^^^^^^^^
+
+Every fresh round after the first has Q = floor(256 * (R - E) / W), with R - E taken as 0 when E
+exceeds R, from the R, W and E that the round before it left. That round gathers W over the slots
+that are open for surplus after their visit (passed-over slots of a finishing round count with
+their state unchanged), and E over those of them whose candidate c(d + w * q), with d their deficit
+after the visit and q the quantum of the round just run, passes the minimum-grant test: one DBRu
+word if the slot is report-sourced and has no allocation yet in this map, and, for the first such
+slot of an ONU whose burst is not open, its overhead plus 12 words if a PLOAMu request is pending.
+So extras are set aside only for bursts that the next round is likely to open.
+
+Example
+^^^^^^^
+
+Take 1,024 backlogged slots of weight 1 with no guarantee, slots 0 to 999 with a maximum of 10
+words and slots 1,000 to 1,023 uncapped, 256 bursts of 40 overhead words and a DBRu each, G = 16 and F = 38,880.
+
+The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
+Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words, and an
+uncapped one takes 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000
+on the capped slots and 624 on the others, and leaves R = 16,992 with W = 24 and E = 0. Round 2
+has Q = floor(256 * 16,992 / 24) = 181,248 (708 words), every uncapped slot takes 708 and keeps
+its deficit of 248, and the frame is full at slot N-1, so the round is finished. L is now
+188,152.
+
+In the second map the assured sweep finds, at level L, the capped slots at their maximum and the
+uncapped ones at c_L = floor((248 + 188,152) / 256) = 735. So F = 10,000 + 24 * 735 = 27,640,
+E_L = 11,264 and W_L = 24. E_L + F exceeds R by 24, and the step down gives
+Q = 188,152 - ceil(256 * 24 / 24) = 187,896. Round 1 grants 10 words to each capped slot and 734
+to each uncapped one (deficit 240), and fills the frame exactly in one round. In the third map
+E_L + F equals R, and the quantum stays at L.
+
+Fairness and fill
+^^^^^^^^^^^^^^^^^
 
 A T-CONT's weighted share of the surplus is its max-min fair share. Every T-CONT whose demand and
 maximum allow it gets the same number of words per unit of weight, and one that its demand or
-maximum stops below that level gets exactly what it can take. Over 64 overloaded frames with a
-steady population, each T-CONT's surplus stays within one quantum of its share, where one quantum
-is its weight times the largest round quantum of those frames.
+maximum stops below that level gets exactly what it can take. One quantum of a T-CONT is the
+larger of its weight times the largest round quantum of the frames measured and G, since a record
+below G is held back. Over 64 overloaded frames of a steady population every T-CONT stays within
+one quantum of its share, and every map from the second of such a population grants at least 99%
+of the words not spent on overhead or quiet windows, whatever the weights and maxima.
 
-Under overload the rounds fill the room whenever the T-CONTs that their demand or maximum stops
-below the fair level fall into at most three groups, each of equal remaining words per unit of
-weight, because each group leaves W in one round. A population with more such groups can end its
-four rounds with room left.
-
-A slot that is not eligible has its deficit set to 0. The resume pointer is 0 after reset, with
-no round unfinished. The quantum of the first fresh round is shown in QUANTUM.
+The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
+round is shown in QUANTUM and the level L in LEVEL.
 
 The minimum grant applies to surplus grants and probes only. Fixed and assured grants are sized
 by credit, demand, maximum and room alone.
