@@ -10,7 +10,11 @@ package olv_pkg;
   localparam int unsigned RateW = 24;
   localparam int unsigned FracW = 8;
   localparam int unsigned WeightW = 8;
+  // Deficits, quanta and the carried level hold 8 fraction bits
   localparam int unsigned DeficitW = 24;
+  localparam int unsigned QuantumW = 24;
+  localparam int unsigned DeficitSumW = DeficitW + SlotW;
+  localparam int unsigned LevelWordsW = WordW + SlotW;
   localparam int unsigned FrameW = 16;
   localparam int unsigned TagW = 8;
   localparam int unsigned ProfileW = 2;
