@@ -34,6 +34,8 @@ package olv_model_pkg;
   // Limits and fixed sizes
   localparam int WordLimit = 65535;
   localparam int DeficitLimit = (1 << 24) - 1;
+  localparam int QuantumLimit = (1 << 24) - 1;
+  localparam int FractionScale = 256;
   localparam int CounterLimit = 65535;
   localparam int FrameMask = 'hFFFF;
   localparam int ReportAgeLimit = 7;
@@ -144,6 +146,12 @@ package olv_model_pkg;
     return (numerator + denominator - 1) / denominator;
   endfunction
 
+  // Quanta, deficits, allowances and the level saturate at 24 bits
+  function automatic int saturate_fraction(longint value);
+    if (value < 0) return 0;
+    return (value > longint'(QuantumLimit)) ? QuantumLimit : int'(value);
+  endfunction
+
   class olv_model;
 
     // Sizes of the configuration
@@ -195,6 +203,8 @@ package olv_model_pkg;
     bit turn_open;
     bit unfinished;
     int unfinished_quantum;
+    int level;
+    int level_before;
     int latest_quantum;
     int latest_quanta[$];
     bit latest_finishing;
@@ -213,6 +223,14 @@ package olv_model_pkg;
     int quiet_prefix_words;
     int weight_sum;
     int pending_extras;
+    longint deficit_sum;
+    longint level_words;
+    int level_weight;
+    int level_extras;
+    int first_quantum;
+    int weight_sum_assured;
+    int extras_assured;
+    int room_assured;
     bit pass_shortfall;
     bit onu_open[];
     bit onu_open_fixed[];
@@ -331,6 +349,8 @@ package olv_model_pkg;
       turn_open = 0;
       unfinished = 0;
       unfinished_quantum = 0;
+      level = 0;
+      level_before = 0;
       latest_quantum = 0;
       latest_quanta.delete();
       latest_finishing = 0;
@@ -772,6 +792,7 @@ package olv_model_pkg;
       turn_open = fixed_turn_open;
       unfinished = fixed_unfinished;
       unfinished_quantum = fixed_unfinished_quantum;
+      level = level_before;
       latest_quantum = 0;
       latest_quanta.delete();
       latest_finishing = 0;
@@ -844,6 +865,12 @@ package olv_model_pkg;
       room = frame_words - quiet_prefix_words;
       weight_sum = 0;
       pending_extras = 0;
+      deficit_sum = 0;
+      level_words = 0;
+      level_weight = 0;
+      level_extras = 0;
+      first_quantum = 0;
+      level_before = level;
       pass_shortfall = 0;
       first_allocations.delete();
       pass_events.delete();
@@ -874,6 +901,9 @@ package olv_model_pkg;
       fixed_unfinished = unfinished;
       fixed_unfinished_quantum = unfinished_quantum;
       assured_sweep();
+      weight_sum_assured = weight_sum;
+      extras_assured = pending_extras;
+      room_assured = room;
       for (int slot = 0; slot < num_tcont; slot++)
       slot_state[slot].guaranteed = slot_state[slot].grant;
       surplus_rounds();
@@ -1041,6 +1071,7 @@ package olv_model_pkg;
 
     function void assured_sweep();
       bit counted[] = new[num_onu];
+      bit counted_level[] = new[num_onu];
       for (int slot = 0; slot < num_tcont; slot++) begin
         model_tcont_conf_t conf = live_tcont[slot];
 
@@ -1087,6 +1118,7 @@ package olv_model_pkg;
           end
         end
         join_weight(slot, weight_sum, pending_extras, counted);
+        gather_level(slot, counted_level);
       end
     endfunction
 
@@ -1097,37 +1129,123 @@ package olv_model_pkg;
       return latest_rounds;
     endfunction
 
-    // A slot joins W while its demand and maximum both exceed its data words. The extras that
-    // its first allocation will cost count in E, each closed burst once per sweep.
-    function void join_weight(int slot, inout int weights, inout int extras, ref bit counted[]);
+    function bit open_for_surplus(int slot);
       model_tcont_conf_t conf = live_tcont[slot];
       int granted = slot_state[slot].grant;
+      return eligible(slot) && conf.weight > 0 && slot_state[slot].demand > granted &&
+          conf.max_words > granted;
+    endfunction
+
+    // Allowance of a deficit and weight at a quantum, all in 1/256 of a word
+    function int allowance_of(int deficit, int weight, int quantum);
+      return saturate_fraction(longint'(deficit) + longint'(weight) * longint'(quantum));
+    endfunction
+
+    // Whole words that an allowance lets the slot take
+    function int candidate_of(int slot, int allowance);
+      int granted = slot_state[slot].grant;
+      return min2(allowance / FractionScale, min2(slot_state[slot].demand - granted,
+                                                  live_tcont[slot].max_words - granted));
+    endfunction
+
+    // The minimum grant is tested on the T-CONT's record in the map
+    function bit passes_min_grant(int slot, int candidate);
+      int granted = slot_state[slot].grant;
+      if (candidate <= 0) return 0;
+      return granted + candidate >= live_param.min_grant ||
+          candidate == slot_state[slot].demand - granted ||
+          candidate == live_tcont[slot].max_words - granted;
+    endfunction
+
+    // Extras that the first allocation of a slot will cost, each closed burst once per sum
+    function int pending_extras_of(int slot, ref bit counted[]);
+      model_tcont_conf_t conf = live_tcont[slot];
       int onu = conf.onu;
-      if (!eligible(slot) || conf.weight == 0) return;
-      if (slot_state[slot].demand <= granted || conf.max_words <= granted) return;
-      weights += conf.weight;
+      int extras = 0;
       if (conf.source == SourceReport && !slot_state[slot].allocated) extras += 1;
       if (!counted[onu] && !onu_open[onu]) begin
         extras += live_overhead[live_onu[onu].profile];
         if (ploam_pending(onu)) extras += PloamOverheadWords;
         counted[onu] = 1;
       end
+      return extras;
     endfunction
 
-    function int fresh_quantum_of(int room_left, int weights, int extras, int min_grant);
-      if (weights == 0) return min_grant;
-      return max2(ceil_div(floor0(room_left - extras), weights), min_grant);
+    // A slot joins W while its demand and maximum both exceed its data words. The extras that
+    // its first allocation will cost count in E.
+    function void join_weight(int slot, inout int weights, inout int extras, ref bit counted[]);
+      if (!open_for_surplus(slot)) return;
+      weights += live_tcont[slot].weight;
+      extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
+    endfunction
+
+    // Sums at the carried level for the first fresh round: S, F, E_L and W_L. A slot at or past
+    // the resume pointer of an unfinished round also gets that round's quantum, unless its turn
+    // is open.
+    function void gather_level(int slot, ref bit counted[]);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int granted = slot_state[slot].grant;
+      int deficit = slot_state[slot].deficit;
+      int reach = level;
+      int candidate;
+      if (!open_for_surplus(slot)) return;
+      deficit_sum += deficit;
+      if (unfinished && slot >= resume && !(turn_open && slot == resume))
+        reach = saturate_fraction(longint'(level) + longint'(unfinished_quantum));
+      candidate = candidate_of(slot, allowance_of(deficit, conf.weight, reach));
+      if (passes_min_grant(slot, candidate)) begin
+        level_words += candidate;
+        level_extras = min2(level_extras + pending_extras_of(slot, counted), WordLimit);
+      end
+      if (candidate < slot_state[slot].demand - granted && candidate < conf.max_words - granted)
+        level_weight += conf.weight;
+    endfunction
+
+    // Quantum of the first fresh round: a step from the carried level, or from zero
+    function int level_quantum();
+      longint need = longint'(level_extras) + level_words;
+      if (level > 0 && level_weight > 0 && need <= room)
+        return saturate_fraction(
+            longint'(level) + (longint'(FractionScale) * (room - need)) / level_weight);
+      if (level > 0 && level_weight > 0)
+        return saturate_fraction(
+            longint'(level) - (longint'(FractionScale) * (need - room) + level_weight - 1) /
+            level_weight);
+      if (level > 0 && need <= room) return level;
+      if (weight_sum == 0) return 0;
+      return saturate_fraction(
+          (longint'(FractionScale) * (room - pending_extras) - deficit_sum) / weight_sum);
+    endfunction
+
+    // Quantum of a later fresh round
+    function int later_quantum();
+      if (weight_sum == 0) return 0;
+      return saturate_fraction((longint'(FractionScale) * floor0(room - pending_extras)) /
+                               weight_sum);
+    endfunction
+
+    // W and E for the next round, over the slots open after their visit. Only a slot whose
+    // candidate at the quantum just run passes the minimum grant counts its extras.
+    function void gather_next(int slot, int quantum, inout int weights, inout int extras,
+                              ref bit counted[]);
+      int candidate;
+      if (!open_for_surplus(slot)) return;
+      weights += live_tcont[slot].weight;
+      candidate = candidate_of(
+          slot, allowance_of(slot_state[slot].deficit, live_tcont[slot].weight, quantum));
+      if (passes_min_grant(slot, candidate))
+        extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
     endfunction
 
     function void surplus_rounds();
-      int min_grant = live_param.min_grant;
       bit open_start;
-      bit probed = 0;
+      bit fresh = 0;
       latest_quantum = 0;
       latest_quanta.delete();
       latest_finishing = 0;
       latest_rounds = 0;
       if (pass_shortfall || room == 0) return;
+      first_quantum = level_quantum();
 
       // The turn left open by a cut lasts until the finishing round reaches its slot
       open_start = turn_open;
@@ -1138,23 +1256,23 @@ package olv_model_pkg;
         int next_weight_sum = 0;
         int next_extras = 0;
         bit counted[] = new[num_onu];
-        bit probes;
+        bit finishing = 0;
         int quantum;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
 
-        // An unfinished round is finished first, at its own quantum, or at the minimum grant if
-        // a commit has raised it since
+        // An unfinished round is finished first, at its own quantum
         if (round == 1 && unfinished) begin
           start = resume;
-          quantum = (unfinished_quantum > min_grant) ? unfinished_quantum : min_grant;
+          quantum = unfinished_quantum;
           latest_finishing = 1;
-          probes = 0;
+          finishing = 1;
+        end else if (!fresh) begin
+          quantum = first_quantum;
+          latest_quantum = quantum;
         end else begin
-          quantum = fresh_quantum_of(room, weight_sum, pending_extras, min_grant);
-          probes  = !probed;
-          if (!probed) latest_quantum = quantum;
-          probed = 1;
+          quantum = later_quantum();
         end
+        level = (round == 1) ? quantum : saturate_fraction(longint'(level) + quantum);
         latest_quanta.push_back(quantum);
         latest_rounds++;
         unfinished = 1;
@@ -1165,19 +1283,20 @@ package olv_model_pkg;
 
           // Slots before the resume pointer are passed over but still count in W
           if (slot < start) begin
-            join_weight(slot, next_weight_sum, next_extras, counted);
+            gather_next(slot, quantum, next_weight_sum, next_extras, counted);
             continue;
           end
 
-          surplus_visit(slot, probes, quantum,
-                        open_start && round == 1 && latest_finishing && slot == start, cut);
+          surplus_visit(slot, !finishing && !fresh, quantum,
+                        open_start && finishing && slot == start, cut);
           if (cut) return;
-          join_weight(slot, next_weight_sum, next_extras, counted);
+          gather_next(slot, quantum, next_weight_sum, next_extras, counted);
           if (room == 0) begin
             unfinished = (slot != num_tcont - 1);
             return;
           end
         end
+        if (!finishing) fresh = 1;
         unfinished = 0;
         weight_sum = next_weight_sum;
         pending_extras = next_extras;
@@ -1210,30 +1329,26 @@ package olv_model_pkg;
         return;
       end
 
-      // Weighted grant
-      if (conf.weight > 0 && demand > granted && max_words > granted) begin
-        longint credit = longint'(slot_state[slot].deficit) + longint'(conf.weight) * quantum;
-        int allowance = (credit > longint'(DeficitLimit)) ? DeficitLimit : int'(credit);
-        int demand_left = demand - granted;
-        int max_left = max_words - granted;
-        int want;
+      // Weighted grant. The slot cut last time already had this round's quantum added.
+      if (open_for_surplus(slot)) begin
+        int allowance = open_turn ? slot_state[slot].deficit :
+            allowance_of(slot_state[slot].deficit, conf.weight, quantum);
+        int candidate = candidate_of(slot, allowance);
         int extras = extras_of(slot);
         int words;
 
-        // The slot cut last time is served what it was owed, and no more. A commit that raised
-        // the minimum grant since the cut can leave less than that owed, and the slot then takes
-        // an ordinary turn.
-        if (open_turn && slot_state[slot].deficit >= min_grant)
-          allowance = slot_state[slot].deficit;
-        want = min2(allowance, min2(demand_left, max_left));
+        // Held below the minimum grant, across frames too
+        if (!passes_min_grant(slot, candidate)) begin
+          slot_state[slot].deficit = allowance;
+          return;
+        end
 
-        if (want + extras <= room) begin
-          words  = want;
+        if (candidate + extras <= room) begin
+          words  = candidate;
           resume = (slot + 1) % num_tcont;
         end else begin
-          // A cut leaves at least one minimum grant owed
-          words = (room < extras) ? 0 : min2(room - extras, want - min_grant);
-          if (words < min_grant) words = 0;
+          words = (room < extras) ? 0 : room - extras;
+          if (granted + words < min_grant) words = 0;
           resume = slot;
           turn_open = 1;
           cut = 1;
@@ -1243,8 +1358,9 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        if (words == demand_left || words == max_left) slot_state[slot].deficit = 0;
-        else slot_state[slot].deficit = allowance - words;
+        if (words == demand - granted || words == max_words - granted)
+          slot_state[slot].deficit = 0;
+        else slot_state[slot].deficit = allowance - FractionScale * words;
       end else slot_state[slot].deficit = 0;
     endfunction
 
@@ -1336,6 +1452,25 @@ package olv_model_pkg;
       return latest_quantum;
     endfunction
 
+    // Carried level L, as LEVEL shows it
+    function int carried_level();
+      return level;
+    endfunction
+
+    // The sums that the latest assured sweep gathered for the first fresh round
+    function void level_sums(output int room_left, output int weights, output int extras,
+                             output longint deficits,
+                             output longint words, output int short_weight,
+                             output int level_extra_words);
+      room_left = room_assured;
+      weights = weight_sum_assured;
+      extras = extras_assured;
+      deficits = deficit_sum;
+      words = level_words;
+      short_weight = level_weight;
+      level_extra_words = level_extras;
+    endfunction
+
     // Whether the latest pass began by finishing a round left unfinished before it
     function bit finishing_round();
       return latest_finishing;
@@ -1361,17 +1496,24 @@ package olv_model_pkg;
     endfunction
 
     // Surplus state read back after a pass that the deadline may have cut. An unfinished round
-    // keeps the quantum it started with, which no register shows, so we take it from the rounds
-    // the model ran. When these had different quanta the next rounds cannot be predicted, and
-    // later maps are held to the invariants only.
-    function void resync_surplus(int pointer, bit open, bit unfinished_now);
+    // keeps the quantum it started with, which no register shows. LEVEL holds the sum of the
+    // quanta of the rounds that started, so the last of them is the one whose running sum meets
+    // it. When that leaves more than one quantum, the next rounds cannot be predicted, and later
+    // maps are held to the invariants only.
+    function void resync_surplus(int pointer, bit open, bit unfinished_now, int level_now);
       int candidates[$];
-      if (fixed_unfinished) candidates.push_back(fixed_unfinished_quantum);
-      foreach (latest_quanta[index]) candidates.push_back(latest_quanta[index]);
+      longint started = 0;
+      if (level_now == level_before && fixed_unfinished)
+        candidates.push_back(fixed_unfinished_quantum);
+      foreach (latest_quanta[index]) begin
+        started = (index == 0) ? latest_quanta[0] : saturate_fraction(started + latest_quanta[index]);
+        if (started == level_now) candidates.push_back(latest_quanta[index]);
+      end
       candidates = candidates.unique();
       resume = pointer % num_tcont;
       turn_open = open;
       unfinished = unfinished_now;
+      level = level_now;
       if (!unfinished_now) return;
       if (candidates.size() == 1) unfinished_quantum = candidates[0];
       else abandoned = 1;

@@ -105,7 +105,7 @@ package olv_scoreboard_pkg;
     );
   endfunction
 
-  // The five invariants and the minimum-grant rule. The facts hold every
+  // The five invariants and the minimum grant on each record. The facts hold every
   // eligible T-CONT of the map. When they are not exact (a pass was cut short
   // in the last three frames) the demand, the guaranteed words and so the
   // surplus are unknown, and only the maximum bounds the data words.
@@ -289,11 +289,12 @@ package olv_scoreboard_pkg;
         ok = 0;
       end
 
-      // Minimum grant
-      if (surplus > 0 && surplus < min_grant && data != fact.demand && data != fact.max_words) begin
+      // Minimum grant, on the T-CONT's record in the map
+      if (surplus > 0 && data < min_grant && data != fact.demand && data != fact.max_words) begin
         report(label, $sformatf(
-               "T-CONT %0d has a surplus grant of %0d words, below the minimum grant %0d",
+               "T-CONT %0d has %0d data words with %0d of surplus, below the minimum grant %0d",
                alloc_id,
+               data,
                surplus,
                min_grant
                ));

@@ -111,12 +111,12 @@ module tb;
 
     // Map 101. Alloc-ID 1029 sits in slot 5. Demand 0, so the fixed 40
     // words alone: cost 40 + DBRu 1 + overhead 30, first record at word 30.
-    // No T-CONT joins W, so the quantum is the minimum grant 16.
+    // No T-CONT joins W, so the quantum is 0.
     model.strobe(100, OutcomeNone);
     expect_result(model, "report commit", ResultOk, 4);
     expect_maps(model, "report map 101", '{record(1029, 30, 41, 1, 0, 1)},
                 '{record(1029, 30, 41, 1, 0, 1)});
-    expect_value("report quantum 101", model.quantum(), 16);
+    expect_value("report quantum 101", model.quantum(), 0);
 
     // Map 102. h0 = 40, demand stays 0, same map.
     model.strobe(101, OutcomeNormal);
@@ -127,13 +127,14 @@ module tb;
     model.status(101, 1029, 101, 1, 500, 0, 41);
 
     // Map 103. Age 1, demand 500 - h0 40 = 460. Fixed 40, assured
-    // min(120, 420, 960) = 120, R = 38880 - 71 - 120 = 38689, W = 1,
-    // Q = ceil(38689 / 1) = 38689. Round 1 gives min(38689, 300, 840)
-    // = 300, which fits: data 460.
+    // min(120, 420, 960) = 120, R = 38880 - 71 - 120 = 38689, W = 1, L = 0,
+    // Q = 256 * 38689. Round 1 gives min(38689, 300, 840) = 300, which
+    // fits: data 460.
     model.strobe(102, OutcomeNormal);
     expect_maps(model, "report map 103", '{record(1029, 30, 461, 1, 0, 1)},
                 '{record(1029, 30, 41, 1, 0, 1)});
-    expect_value("report quantum 103", model.quantum(), 38689);
+    expect_value("report quantum 103", model.quantum(), 256 * 38689);
+    expect_value("report level 103", model.carried_level(), 256 * 38689);
     expect_value("report surplus 103", model.surplus_words(1029), 300);
     expect_value("report demand 103", model.demand_for_invariant(1029), 460);
     expect_value("report resume 103", model.resume_pointer(), 6);
@@ -253,13 +254,14 @@ module tb;
     expect_value("quiet prefix 42", model.quiet_prefix(), 3950);
 
     // Map 43: the window is gone. Demand 200 - 45 = 155, assured 50,
-    // R = 4000 - 104 - 50 - 1 = 3845, Q = 3845, round 1 gives 105.
+    // R = 4000 - 104 - 50 - 1 = 3845, L = 0, Q = 256 * 3845, round 1 gives
+    // 105.
     // Alloc-ID 21 was allocated last, so it leads the burst.
     model.strobe(42, OutcomeNormal);
     expect_maps(model, "quiet map 43",
                 '{record(21, 4, 156, 1, 0, 0), record(20, 160, 100, 0, 0, 0)},
                 '{record(20, 4, 100, 0, 0, 0)});
-    expect_value("quiet quantum 43", model.quantum(), 3845);
+    expect_value("quiet quantum 43", model.quantum(), 256 * 3845);
     expect_value("quiet prefix 43", model.quiet_prefix(), 0);
   endtask
 
@@ -310,13 +312,14 @@ module tb;
     expect_value("queued", model.queue_entries(), 3);
     expect_value("commit queued", model.commit_queued(), 1);
 
-    // Map 8: 10 of 10.5 words at overhead 6. Minimum grant 8 is live.
+    // Map 8: 10 of 10.5 words at overhead 6. Minimum grant 8 is live, and
+    // with W = 0 the quantum is 0.
     model.strobe(7, OutcomeNone);
     expect_result(model, "after the commit", ResultOk, 16);
     expect_value("commit applied", model.commit_queued(), 0);
     expect_maps(model, "commands map 8", '{record(5, 6, 10, 0, 0, 1)},
                 '{record(5, 6, 10, 0, 0, 1)});
-    expect_value("commands quantum 8", model.quantum(), 8);
+    expect_value("commands quantum 8", model.quantum(), 0);
     model.read_result(read_back, found, done);
     expect_value("read done", done, 1);
     expect_value("read found", found, 1);
@@ -397,9 +400,12 @@ module tb;
     expect_value("monitor unprovisioned", model.counter(CntDropUnprov), 2);
   endtask
 
-  // Weighted surplus with deficits, small configuration
+  // Weighted surplus with deficits in 1/256 of a word, held grants, a step down from the carried
+  // level and a cut whose open turn is finished from its deficit alone, small configuration
   task automatic weighted_surplus();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
 
     onu_set(model, 299, 0, 0, 1);
     tcont_set(model, 299, 1, 0, SourceReport, 0, 0, 0, 4000, 1);
@@ -408,63 +414,91 @@ module tb;
     push(model, 299, OpCommit);
     model.strobe(299, OutcomeNone);
     expect_maps(model, "weights map 300", no_records, no_records);
+    expect_value("weights level 300", model.carried_level(), 0);
     model.status(299, 1, 299, 1, 5000, 0, 1);
     model.status(299, 2, 299, 1, 5000, 0, 1);
     model.status(299, 3, 299, 1, 5000, 0, 1);
 
-    // Map 301: W = 8 and E = 3 DBRu words, Q = ceil(3997 / 8) = 500, no
-    // overhead. Alloc-ID 1 gets 500 (R 3499),
-    // 2 gets 1000 (R 2498). Alloc-ID 3 wants 2500 with its DBRu, which does
-    // not fit, so it is cut to min(2498 - 1, 2500 - 16) = 2484 (R 13) and the
-    // rounds end. Deficit 2500 - 2484 = 16, resume pointer 3, turn open.
+    // Map 301 starts from L = 0: W = 8, E = 3 DBRu words, S = 0, so
+    // Q = floor(256 * 3997 / 8) = 127,904 (499.625 words). Alloc-ID 1 takes
+    // 499 and keeps 160 (R 3500), 2 takes 999 and keeps 64 (R 2500), 3 takes
+    // 2498 and keeps 32 (R 1). Round 2 has E = 0 and Q = floor(256 / 8) = 32,
+    // and every candidate is 0, so all are held: deficits 192, 128 and 192.
+    // Round 3 has Q = 32 again: 1 and 2 are held at 224 and 192, and 3 has
+    // 352, takes 1 word on a record of 2499 and keeps 96. R is 0 at slot 3,
+    // so the round is unfinished with P = 4. L = 127,904 + 32 + 32.
     model.strobe(300, OutcomeNormal);
     expect_maps(model, "weights map 301",
                 '{
-                    record(3, 0, 2485, 1, 0, 0),
-                    record(2, 2485, 1001, 1, 0, 0),
-                    record(1, 3486, 501, 1, 0, 0)
+                    record(3, 0, 2500, 1, 0, 0),
+                    record(2, 2500, 1000, 1, 0, 0),
+                    record(1, 3500, 500, 1, 0, 0)
                 },
                 no_records);
-    expect_value("weights quantum 301", model.quantum(), 500);
-    expect_value("weights resume 301", model.resume_pointer(), 3);
-    expect_value("weights turn 301", model.resume_turn_open(), 1);
-    begin
-      int unsigned read_back[10];
-      bit found;
-      model.read_tcont(3, read_back, found);
-      expect_value("weights deficit 301", read_back[9], 16);
-    end
+    expect_value("weights quantum 301", model.quantum(), 127904);
+    expect_value("weights rounds 301", model.rounds_run(), 3);
+    expect_value("weights round 2 quantum 301", model.round_quantum(2), 32);
+    expect_value("weights round 3 quantum 301", model.round_quantum(3), 32);
+    expect_value("weights level 301", model.carried_level(), 127968);
+    expect_value("weights resume 301", model.resume_pointer(), 4);
+    expect_value("weights turn 301", model.resume_turn_open(), 0);
+    expect_value("weights unfinished 301", model.round_unfinished(), 1);
+    expect_value("weights unfinished quantum 301", model.unfinished_round_quantum(), 32);
+    model.read_tcont(1, read_back, found);
+    expect_value("weights held deficit 301", read_back[9], 224);
+    model.read_tcont(3, read_back, found);
+    expect_value("weights deficit 301", read_back[9], 96);
 
-    // Map 302: demands 4500, 4000, 2516. The unfinished round is finished
-    // at Q = 500: slots 1 and 2 are passed over and stay in W, and the open
-    // slot 3 gets its deficit of 16 alone (R 3983). The fresh round has
-    // W = 8 and E = 2 for the DBRu words of 1 and 2, so Q = ceil(3981 / 8) =
-    // 498. Slot 1 gets 498 (R 3484), 2 gets 996 (R 2487), and 3 wants 2490
-    // and is cut to min(2487, 2474) = 2474, R = 13, deficit 16. Slot 3 was
-    // allocated first, so it goes last.
+    // Map 302: demands 4501, 4001 and 2501, S = 224 + 192 + 96 = 512. At
+    // L = 127,968 the candidates are 500, 1000 and 2499 (all below their
+    // demand), so F = 3,999, E_L = 3 and W_L = 8, and E_L + F exceeds R by 2:
+    // Q = 127,968 - ceil(256 * 2 / 8) = 127,904. The finishing round at 32
+    // visits slots 4 to 63 only and sets L to 32. The fresh round gives 1 500
+    // (deficit 128, R 3499) and 2 exactly 1000 (deficit 0, R 2498). 3 has
+    // 639,616, a candidate of 2498 that does not fit with its DBRu, so it is
+    // cut to 2497 with 384 kept, P = 3 and its turn open.
     model.strobe(301, OutcomeNormal);
     expect_maps(
         model, "weights map 302",
-        '{record(2, 0, 997, 1, 0, 0), record(1, 997, 499, 1, 0, 0), record(3, 1496, 2491, 1, 0, 0)},
+        '{record(3, 0, 2498, 1, 0, 0), record(2, 2498, 1001, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
         no_records);
     expect_value("weights finishing 302", model.finishing_round(), 1);
-    expect_value("weights quantum 302", model.quantum(), 498);
-    expect_value("weights round 1 quantum 302", model.round_quantum(1), 500);
-    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 498);
-    expect_value("weights largest quantum 302", model.largest_quantum(), 500);
+    expect_value("weights quantum 302", model.quantum(), 127904);
+    expect_value("weights round 1 quantum 302", model.round_quantum(1), 32);
+    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 127904);
+    expect_value("weights largest quantum 302", model.largest_quantum(), 127904);
+    expect_value("weights level 302", model.carried_level(), 127936);
     expect_value("weights resume 302", model.resume_pointer(), 3);
     expect_value("weights turn 302", model.resume_turn_open(), 1);
     expect_value("weights unfinished 302", model.round_unfinished(), 1);
-    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 498);
-    begin
-      int unsigned read_back[10];
-      bit found;
-      model.read_tcont(2, read_back, found);
-      expect_value("weights deficit 302", read_back[9], 0);
-      model.read_tcont(3, read_back, found);
-      expect_value("weights open slot deficit 302", read_back[9], 16);
-      expect_value("weights demand 302", read_back[8] & 'hFFFF, 2516);
-    end
+    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 127904);
+    model.read_tcont(2, read_back, found);
+    expect_value("weights deficit 302", read_back[9], 0);
+    model.read_tcont(3, read_back, found);
+    expect_value("weights open slot deficit 302", read_back[9], 384);
+    expect_value("weights demand 302", read_back[8] & 'hFFFF, 2501);
+
+    // Map 303 after new reports of 5000: demands 4500, 4000 and 2503. The
+    // open slot 3 is counted at L alone, so the candidates at L = 127,936
+    // are 500, 999 and 2500: F = 3,999, and Q = 127,936 - 64 = 127,872. In the
+    // finishing round slot 3 has its deficit alone, 384, a candidate of 1
+    // word on an empty record, and is held. The fresh round gives 1 500
+    // (deficit 0), 2 999 (deficit 0) and cuts 3 at 2498 of 2499, keeping 256.
+    model.status(301, 1, 301, 1, 5000, 0, 1);
+    model.status(301, 2, 301, 1, 5000, 0, 1);
+    model.status(301, 3, 301, 1, 5000, 0, 1);
+    model.strobe(302, OutcomeNormal);
+    expect_maps(
+        model, "weights map 303",
+        '{record(3, 0, 2499, 1, 0, 0), record(2, 2499, 1000, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
+        no_records);
+    expect_value("weights quantum 303", model.quantum(), 127872);
+    expect_value("weights round 1 quantum 303", model.round_quantum(1), 127904);
+    expect_value("weights level 303", model.carried_level(), 255776);
+    expect_value("weights resume 303", model.resume_pointer(), 3);
+    expect_value("weights turn 303", model.resume_turn_open(), 1);
+    model.read_tcont(3, read_back, found);
+    expect_value("weights open slot deficit 303", read_back[9], 256);
   endtask
 
   // A second surplus round, small configuration
@@ -479,17 +513,18 @@ module tb;
     model.status(9, 1, 9, 1, 100, 0, 1);
     model.status(9, 2, 9, 1, 5000, 0, 1);
 
-    // Map 11: W = 2, E = 2, Q = ceil(3998 / 2) = 1999. Alloc-ID 1 takes its
-    // 100 (R 3899), 2 takes 1999 (R 1899) and stays in W. Round 2 has W = 1,
-    // E = 0 and Q = 1899, all of the room: Alloc-ID 2 wants
+    // Map 11: W = 2, E = 2, Q = floor(256 * 3998 / 2) = 256 * 1999. Alloc-ID
+    // 1 takes its 100 (R 3899), 2 takes 1999 (R 1899) and stays in W. Round 2
+    // has W = 1, E = 0 and Q = 256 * 1899, all of the room: Alloc-ID 2 wants
     // min(1899, 3001, 2001) = 1899 and takes it whole, so R = 0 ends the
     // rounds with no cut and no deficit. Slot 2 is not the last slot, so
     // round 2 is left unfinished.
     model.strobe(10, OutcomeNormal);
     expect_maps(model, "second round map 11",
                 '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
-    expect_value("second round quantum", model.quantum(), 1999);
-    expect_value("second round quantum 2", model.round_quantum(2), 1899);
+    expect_value("second round quantum", model.quantum(), 256 * 1999);
+    expect_value("second round quantum 2", model.round_quantum(2), 256 * 1899);
+    expect_value("second round level", model.carried_level(), 256 * (1999 + 1899));
     expect_value("second round quantum 3", model.round_quantum(3), 0);
     expect_value("second round rounds", model.rounds_run(), 2);
     expect_value("second round resume", model.resume_pointer(), 3);
@@ -503,7 +538,8 @@ module tb;
     end
   endtask
 
-  // Surplus below the minimum grant is withheld, small configuration
+  // A candidate whose record stays below the minimum grant is held, and a cut whose record would
+  // stay below it grants nothing, small configuration
   task automatic minimum_grant();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
     int unsigned read_back[10];
@@ -518,34 +554,41 @@ module tb;
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.status(60, 2, 60, 1, 100, 0, 1);
 
-    // Map 62: R = 11, W = 1, Q = max(11, 16) = 16. Alloc-ID 2 wants 16 with
-    // its DBRu and is cut: min(11 - 1, 16 - 16) = 0. The rounds end at slot 2
-    // with the turn open and a deficit of 16.
+    // Map 62: R = 11, W = 1, E = 1, L = 0, so Q = 256 * 10 = 2,560. Alloc-ID
+    // 2 has a candidate of 10 words on an empty record and is held with
+    // 2,560. Round 2 has Q = 2,560 again: the candidate of 20 passes but does
+    // not fit with its DBRu, and the cut of 10 would leave a record below 16,
+    // so nothing is granted. The turn is open with 5,120 kept.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant quantum 62", model.quantum(), 16);
-    expect_value("minimum grant deficit 62", read_back[9], 16);
+    expect_value("minimum grant quantum 62", model.quantum(), 2560);
+    expect_value("minimum grant rounds 62", model.rounds_run(), 2);
+    expect_value("minimum grant deficit 62", read_back[9], 5120);
     expect_value("minimum grant resume 62", model.resume_pointer(), 2);
     expect_value("minimum grant turn 62", model.resume_turn_open(), 1);
+    expect_value("minimum grant level 62", model.carried_level(), 5120);
 
-    // Map 63: the open turn gives the deficit alone, 16, and the same cut
-    // leaves it at 16 instead of adding another quantum
+    // Map 63: the step from L = 5,120 falls below 0, and the finishing round
+    // at 2,560 gives the open slot its deficit alone: 20 words, cut to
+    // nothing again. No fresh round runs, so QUANTUM is 0 and L = 2,560.
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 16);
+    expect_value("minimum grant deficit 63", read_back[9], 5120);
+    expect_value("minimum grant quantum 63", model.quantum(), 0);
+    expect_value("minimum grant level 63", model.carried_level(), 2560);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
-    // Still only 10 words of room, so no surplus; deficit 16.
+    // Still only 10 words of room, so no surplus; deficit 5,120.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 16);
+    expect_value("minimum grant deficit 64", read_back[9], 5120);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
@@ -600,8 +643,8 @@ module tb;
     expect_value("hints fallbacks", model.counter(CntFallback), 2);
   endtask
 
-  // A surplus cut, its open turn across a pass with a shortfall, and a
-  // commit that renews the cut slot, small configuration
+  // Rounds that the room ends, a finishing round across a pass with a shortfall, steps down and
+  // up from the carried level, and a commit that renews a slot, small configuration
   task automatic cut_turn();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
     int unsigned read_back[10];
@@ -615,76 +658,84 @@ module tb;
     tcont_set(model, 0, 20, 0, SourceFixed, 0, rate(100), 0, 100, 0);
     push(model, 0, OpCommit);
 
-    // Map 1: the fixed 100 words alone. W = 0, so round 1 runs with Q = 16.
+    // Map 1: the fixed 100 words alone. W = 0, so round 1 runs with Q = 0.
     model.strobe(0, OutcomeNone);
     expect_maps(model, "cut map 1", '{record(20, 0, 100, 0, 0, 0)}, '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 1", model.quantum(), 16);
+    expect_value("cut quantum 1", model.quantum(), 0);
     expect_value("cut turn 1", model.resume_turn_open(), 0);
     model.status(0, 4, 0, 1, 3000, 0, 1);
     model.status(0, 9, 0, 1, 3000, 0, 1);
 
-    // Map 2: demands 3000 and 3000, fixed 100 opens ONU 0, R = 3900.
-    // W = 3 and E = 22 (two DBRu words and the overhead 20 of ONU 1), so
-    // Q = ceil(3878 / 3) = 1293. Slot 4 gets 2586 (R 1313). Slot 9 wants
-    // 1293 with its DBRu and overhead and is cut to
-    // min(1313 - 21, 1293 - 16) = 1277, R = 15. Deficit 1293 - 1277 = 16.
+    // Map 2: demands 3000 and 3000, fixed 100 opens ONU 0, R = 3900. W = 3
+    // and E = 22 (two DBRu words and the overhead 20 of ONU 1), so
+    // Q = floor(256 * 3878 / 3) = 330,922. Slot 4 takes 2585 and keeps 84
+    // (R 1314), slot 9 takes 1292 and keeps 170, which just fits (R 1).
+    // Round 2 has Q = 85 and holds both, at 254 and 255. Round 3 gives slot 4
+    // one word (deficit 168) and R = 0 leaves the round unfinished at P = 5.
     model.strobe(1, OutcomeNormal);
     expect_maps(model, "cut map 2",
                 '{
                     record(4, 0, 2587, 1, 0, 0),
                     record(20, 2587, 100, 0, 0, 0),
-                    record(9, 2707, 1278, 1, 0, 1)
+                    record(9, 2707, 1293, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 2", model.quantum(), 1293);
-    expect_value("cut resume 2", model.resume_pointer(), 9);
-    expect_value("cut turn 2", model.resume_turn_open(), 1);
+    expect_value("cut quantum 2", model.quantum(), 330922);
+    expect_value("cut rounds 2", model.rounds_run(), 3);
+    expect_value("cut level 2", model.carried_level(), 331092);
+    expect_value("cut resume 2", model.resume_pointer(), 5);
+    expect_value("cut turn 2", model.resume_turn_open(), 0);
     expect_value("cut unfinished 2", model.round_unfinished(), 1);
-    expect_value("cut surplus 2", model.surplus_words(9), 1277);
+    expect_value("cut unfinished quantum 2", model.unfinished_round_quantum(), 85);
+    expect_value("cut surplus 2", model.surplus_words(9), 1292);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 2", read_back[9], 16);
+    expect_value("cut deficit 2", read_back[9], 255);
 
     // Map 3: a quiet window of 3950 words refuses the fixed grant, so no
-    // surplus round runs and the turn stays open
+    // surplus round runs and the level, pointer and unfinished round stay
     expect_value("cut quiet window", model.quiet(1, 2, 3950, 0), QuietAccepted);
     model.strobe(2, OutcomeNormal);
     expect_maps(model, "cut map 3", no_records, no_records);
     expect_value("cut shortfall 3", model.shortfall(), 1);
     expect_value("cut quantum 3", model.quantum(), 0);
     expect_value("cut largest quantum 3", model.largest_quantum(), 0);
-    expect_value("cut resume 3", model.resume_pointer(), 9);
-    expect_value("cut turn 3", model.resume_turn_open(), 1);
+    expect_value("cut level 3", model.carried_level(), 331092);
+    expect_value("cut resume 3", model.resume_pointer(), 5);
+    expect_value("cut turn 3", model.resume_turn_open(), 0);
     expect_value("cut unfinished 3", model.round_unfinished(), 1);
 
     // Map 4: new reports of 4000 and 3000 with h0 = 0, R = 3900 after the
-    // fixed grant. The finishing round at Q = 1293 passes over slot 4, which
-    // stays in W and adds its DBRu word to E, and gives the open slot 9 its
-    // deficit of 16 alone, with DBRu and overhead (R 3863). The fresh round
-    // has W = 3, E = 1 and Q = ceil(3862 / 3) = 1288: slot 4 takes 2576
-    // (R 1286), and slot 9 wants 1288 and is cut to 1272, R = 14, deficit 16.
+    // fixed grant, S = 168 + 255. Slot 4 is below P and counts at L: 2587.
+    // Slot 9 is past P and counts at L + 85: 1294. F = 3881 and E_L = 22
+    // exceed R by 3, so Q = 331,092 - ceil(768 / 3) = 330,836. The finishing
+    // round at 85 passes over slot 4 and holds slot 9 at 340 (one word on an
+    // empty record). The fresh round gives slot 4 2585 (deficit 80, R 1314)
+    // and slot 9 1293, which with its DBRu and overhead takes R to 0 (deficit
+    // 168), so the round is unfinished at P = 10.
     model.status(2, 4, 2, 1, 4000, 0, 1);
     model.status(2, 9, 2, 1, 3000, 0, 1);
     model.strobe(3, OutcomeNormal);
     expect_maps(model, "cut map 4",
                 '{
-                    record(4, 0, 2577, 1, 0, 0),
-                    record(20, 2577, 100, 0, 0, 0),
-                    record(9, 2697, 1289, 1, 0, 1)
+                    record(4, 0, 2586, 1, 0, 0),
+                    record(20, 2586, 100, 0, 0, 0),
+                    record(9, 2706, 1294, 1, 0, 1)
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
     expect_value("cut finishing 4", model.finishing_round(), 1);
-    expect_value("cut quantum 4", model.quantum(), 1288);
-    expect_value("cut round 1 quantum 4", model.round_quantum(1), 1293);
-    expect_value("cut round 2 quantum 4", model.round_quantum(2), 1288);
-    expect_value("cut largest quantum 4", model.largest_quantum(), 1293);
-    expect_value("cut surplus 4", model.surplus_words(9), 1288);
-    expect_value("cut resume 4", model.resume_pointer(), 9);
-    expect_value("cut turn 4", model.resume_turn_open(), 1);
-    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 1288);
+    expect_value("cut quantum 4", model.quantum(), 330836);
+    expect_value("cut round 1 quantum 4", model.round_quantum(1), 85);
+    expect_value("cut round 2 quantum 4", model.round_quantum(2), 330836);
+    expect_value("cut largest quantum 4", model.largest_quantum(), 330836);
+    expect_value("cut level 4", model.carried_level(), 330921);
+    expect_value("cut surplus 4", model.surplus_words(9), 1293);
+    expect_value("cut resume 4", model.resume_pointer(), 10);
+    expect_value("cut turn 4", model.resume_turn_open(), 0);
+    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 330836);
     model.read_tcont(4, read_back, found);
-    expect_value("cut passed-over deficit 4", read_back[9], 0);
+    expect_value("cut passed-over deficit 4", read_back[9], 80);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 4", read_back[9], 16);
+    expect_value("cut deficit 4", read_back[9], 168);
 
     // Slot 4 goes to Alloc-ID 68 on the same ONU. The commit resets its
     // state, deficit included, and leaves the record of Alloc-ID 4 stored,
@@ -696,17 +747,17 @@ module tb;
     tcont_set(model, 3, 68, 0, SourceReport, 0, 0, 0, 4000, 2);
     push(model, 3, OpCommit);
 
-    // Map 5: slot 9 reports 3000, less h0 1288 gives 1712, and it is the
-    // only one in W. The finishing round at Q = 1288 gives the open slot 9 its
-    // deficit of 16 with DBRu and overhead (R 3863). The fresh round has
-    // W = 1, E = 0 and Q = 3863, and slot 9 takes the 1696 left of its
-    // demand. Slot 4 has no demand. The turn is closed and the pointer moves
-    // on to slot 10.
+    // Map 5: slot 9 reports 3000, less h0 1293 gives 1707, and it is the
+    // only one in W. At L = 330,921 it reaches 1293 of its 1707, so F = 1293,
+    // E_L = 21, W_L = 1 and the step up gives Q = 330,921 + 256 * 2586 =
+    // 992,937. The finishing round at 330,836 finds no open slot from P = 10
+    // on, and the fresh round gives slot 9 the rest of its demand.
     model.strobe(4, OutcomeNormal);
-    expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1713, 1, 0, 1)},
+    expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1708, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 5", model.quantum(), 3863);
+    expect_value("cut quantum 5", model.quantum(), 992937);
     expect_value("cut rounds 5", model.rounds_run(), 2);
+    expect_value("cut level 5", model.carried_level(), 330836 + 992937);
     expect_value("cut unfinished 5", model.round_unfinished(), 0);
     expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
     expect_value("cut resume 5", model.resume_pointer(), 10);
@@ -714,13 +765,17 @@ module tb;
     model.read_tcont(68, read_back, found);
     expect_value("cut renewed slot", read_back[8], 0);
     expect_value("cut renewed deficit", read_back[9], 0);
+    model.read_tcont(9, read_back, found);
+    expect_value("cut deficit 5", read_back[9], 0);
   endtask
 
-  // The worked case of the surplus rounds at full size: 1,000 T-CONTs capped at 10 words and 24
-  // uncapped, all of weight 1, 256 bursts of 40 overhead words
+  // The worked example of the specification at full size: 1,000 T-CONTs capped at 10 words and
+  // 24 uncapped, all of weight 1, 256 bursts of 40 overhead words, a report every frame
   task automatic water_fill();
     olv_model model = new(FullTconts, FullOnus, FullFrame, 4, 4, 4, 8, 0);
     model_rec_t expected[$];
+    int unsigned read_back[10];
+    bit found;
     int cursor = 0;
 
     for (int profile = 0; profile < 4; profile++) push(model, 0, OpProfileSet, profile, 40);
@@ -732,34 +787,69 @@ module tb;
     push(model, 0, OpCommit);
     model.strobe(0, OutcomeNone);
     expect_maps(model, "water fill map 1", no_records, no_records);
-    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
-      model.status(0, alloc_id, 0, 1, 60000, 0, 1);
 
-    // Map 2: round 1 has E = 11,264 for 256 bursts of 40 and 1,024 DBRu
-    // words, so Q = ceil(27,616 / 1,024) = 27, and leaves 16,968 words to the
-    // 24 uncapped T-CONTs. Round 2 has E = 0 and Q = 707 and fills the frame.
-    // Round 1 opens the bursts in slot order, so each lists its T-CONTs from
-    // the highest slot down.
-    model.strobe(1, OutcomeNormal);
+    // Every map below has the same records: a capped T-CONT gets 10 words and an uncapped one
+    // 734, and the frame is full. Round 1 opens the bursts in slot order, so each lists its
+    // T-CONTs from the highest slot down.
     for (int onu = 0; onu < FullOnus; onu++) begin
       cursor += 40;
       for (int alloc_id = onu + 768; alloc_id >= 0; alloc_id -= 256) begin
-        int grant = (alloc_id < 1000 ? 10 : 27 + 707) + 1;
+        int grant = (alloc_id < 1000 ? 10 : 734) + 1;
         expected.push_back(record(alloc_id, cursor, grant, 1, 0, onu % 4));
         cursor += grant;
       end
     end
-    expect_maps(model, "water fill map 2", expected, no_records);
     expect_value("water fill end", cursor, FullFrame);
-    expect_value("water fill rounds", model.rounds_run(), 2);
-    expect_value("water fill quantum", model.quantum(), 27);
-    expect_value("water fill round 2 quantum", model.round_quantum(2), 707);
-    expect_value("water fill largest quantum", model.largest_quantum(), 707);
-    expect_value("water fill unfinished", model.round_unfinished(), 0);
-    expect_value("water fill capped surplus", model.surplus_words(999), 10);
-    expect_value("water fill uncapped surplus", model.surplus_words(1000), 734);
-    expect_value("water fill resume", model.resume_pointer(), 0);
-    expect_value("water fill turn", model.resume_turn_open(), 0);
+
+    // Map 2 from L = 0: E = 11,264 for 256 bursts and 1,024 DBRu words, so
+    // Q = floor(256 * 27,616 / 1,024) = 6,904. An uncapped slot takes 26 and
+    // keeps 248. Round 2 has R = 16,992, W = 24, E = 0, Q = 181,248, and each
+    // uncapped slot takes 708 more and fills the frame at slot N-1.
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      model.status(0, alloc_id, 0, 1, 60000, 0, 1);
+    model.strobe(1, OutcomeNormal);
+    expect_maps(model, "water fill map 2", expected, no_records);
+    expect_value("water fill rounds 2", model.rounds_run(), 2);
+    expect_value("water fill quantum 2", model.quantum(), 6904);
+    expect_value("water fill round 2 quantum 2", model.round_quantum(2), 181248);
+    expect_value("water fill largest quantum 2", model.largest_quantum(), 181248);
+    expect_value("water fill level 2", model.carried_level(), 188152);
+    expect_value("water fill unfinished 2", model.round_unfinished(), 0);
+    expect_value("water fill capped surplus 2", model.surplus_words(999), 10);
+    expect_value("water fill uncapped surplus 2", model.surplus_words(1000), 734);
+    expect_value("water fill resume 2", model.resume_pointer(), 0);
+    expect_value("water fill turn 2", model.resume_turn_open(), 0);
+    model.read_tcont(1023, read_back, found);
+    expect_value("water fill deficit 2", read_back[9], 248);
+    model.read_tcont(5, read_back, found);
+    expect_value("water fill capped deficit 2", read_back[9], 0);
+
+    // Map 3: at L = 188,152 an uncapped slot reaches floor(188,400 / 256) =
+    // 735, so F = 27,640 and E_L = 11,264 exceed R = 38,880 by 24 with
+    // W_L = 24. The step down gives Q = 188,152 - 256 = 187,896, one round
+    // of 734 words with 240 kept, and the frame is full.
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      model.status(1, alloc_id, 1, 1, 60000, 0, 1);
+    model.strobe(2, OutcomeNormal);
+    expect_maps(model, "water fill map 3", expected, no_records);
+    expect_value("water fill rounds 3", model.rounds_run(), 1);
+    expect_value("water fill quantum 3", model.quantum(), 187896);
+    expect_value("water fill level 3", model.carried_level(), 187896);
+    expect_value("water fill unfinished 3", model.round_unfinished(), 0);
+    model.read_tcont(1023, read_back, found);
+    expect_value("water fill deficit 3", read_back[9], 240);
+
+    // Map 4: floor((240 + 187,896) / 256) = 734, so E_L + F = R and the
+    // quantum stays at L. Each uncapped slot keeps 232.
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      model.status(2, alloc_id, 2, 1, 60000, 0, 1);
+    model.strobe(3, OutcomeNormal);
+    expect_maps(model, "water fill map 4", expected, no_records);
+    expect_value("water fill rounds 4", model.rounds_run(), 1);
+    expect_value("water fill quantum 4", model.quantum(), 187896);
+    expect_value("water fill level 4", model.carried_level(), 187896);
+    model.read_tcont(1023, read_back, found);
+    expect_value("water fill deficit 4", read_back[9], 232);
   endtask
 
   // Maps lost at the deadline and to an early strobe, small configuration
@@ -917,6 +1007,19 @@ module tb;
       if (compare(good, broken, $sformatf("broken map %0d", variant)))
         fail($sformatf("broken map %0d compared equal", variant));
     end
+
+    // The minimum grant holds on the record: 15 surplus words on 5 guaranteed make a record of
+    // 20, which passes, and 5 on 5 make one of 10, which does not
+    facts[4] = '{alloc_id: 4, onu: 2, report: 0, demand: 100, max_words: 100, guaranteed: 5};
+    broken = good;
+    broken.push_back(record(4, 151, 20, 0, 0, 0));
+    checks += 2;
+    if (!check_map(broken, 200, 0, overhead, facts, 16, 0, 1, "record of 20"))
+      fail("a record of 20 words with 15 of surplus was refused");
+    broken[3].grant = 10;
+    if (check_map(broken, 200, 0, overhead, facts, 16, 0, 1, "record of 10"))
+      fail("a record of 10 words with 5 of surplus passed the minimum grant");
+    facts.delete(4);
 
     // Facts that are not exact leave only the maximum as a bound
     broken = good;
