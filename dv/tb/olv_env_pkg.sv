@@ -20,7 +20,7 @@
 //   env.reg_read(addr, data, pslverr), env.reg_write(addr, data, pslverr)
 //   env.read_map_cycles(last, highest)  the MAP_CYCLES fields
 //   env.check_counters(), env.check_cmd_result(), env.check_tcont(alloc_id), env.check_onu(onu),
-//   env.check_frame_reg(), env.check_quantum(), env.check_irq(enable), env.check_map_cycles(),
+//   env.check_frame_reg(), env.check_quantum() (QUANTUM and LEVEL), env.check_irq(enable), env.check_map_cycles(),
 //   env.check_live_regs()
 //   env.resync_deficits()               after a fallback map or a map the model cannot predict
 //   env.run_frames_resync(count)        the same after each of count frames
@@ -47,6 +47,7 @@ package olv_env_pkg;
   import olv_pkg::ApbAddrW;
   import olv_pkg::BufOccW;
   import olv_pkg::DeficitW;
+  import olv_pkg::QuantumW;
   import olv_pkg::FrameW;
   import olv_pkg::SlotW;
   import olv_pkg::WordW;
@@ -1472,6 +1473,11 @@ package olv_env_pkg;
         check(value == model.quantum(), $sformatf(
               "QUANTUM %0d, expected %0d", value, model.quantum()));
       end
+      read(RegLevel, value);
+      if (expected_predictable) begin
+        check(value == model.carried_level(), $sformatf(
+              "LEVEL %0d, expected %0d", value, model.carried_level()));
+      end
       release_inputs();
     endtask
 
@@ -1582,6 +1588,7 @@ package olv_env_pkg;
     // into the model
     task resync_deficits();
       int unsigned value;
+      int unsigned level_value;
       int unsigned status;
       bit pslverr;
 
@@ -1606,7 +1613,9 @@ package olv_env_pkg;
         return;
       end
       read(RegResume, value);
-      model.resync_surplus(value[SlotW-1:0], value[ResumeTurnOpenBit], value[ResumeUnfinishedBit]);
+      read(RegLevel, level_value);
+      model.resync_surplus(value[SlotW-1:0], value[ResumeTurnOpenBit], value[ResumeUnfinishedBit],
+                           level_value[QuantumW-1:0]);
       foreach (population.tconts[alloc_id]) begin
         command(OpReadTcont, alloc_id, args[1], args[2], args[3], pslverr);
         do read(RegStatus, status); while (!status[StatusReadDone]);
