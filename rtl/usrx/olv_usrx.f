@@ -16,6 +16,9 @@ rtl/usrx/olv_rs_syn.sv
 rtl/usrx/olv_rs_kes.sv
 rtl/usrx/olv_rs_chien.sv
 rtl/usrx/olv_rs_buf.sv
+rtl/usrx/olv_usrx_fs_header.sv
+rtl/usrx/olv_usrx_fs_bip.sv
+rtl/usrx/olv_usrx_fs_ploam.sv
 rtl/usrx/olv_usrx_fs.sv
 rtl/usrx/olv_usrx_xgem.sv
 rtl/usrx/olv_usrx_ctl.sv

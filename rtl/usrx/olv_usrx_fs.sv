@@ -2,9 +2,9 @@
 //
 // We take the tokens in order and walk each one's descriptors. Missed and lost bursts get empty
 // records, and a received burst is split into header, PLOAMu message, allocations and trailer as
-// its corrected words go by. Words pass a delay line as long as the header decoder, so its answer
-// arrives with the header word, and then a small FIFO whose credits drive data_ready. At most one
-// registered beat leaves per cycle, and a beat with no word to ride on holds the head word back.
+// its corrected words go by. The words reach us through the header decoder and its word FIFO
+// (olv_usrx_fs_header). At most one registered beat leaves per cycle, and a beat with no word to
+// ride on holds the head word back.
 
 module olv_usrx_fs
   import olv_usrx_pkg::*;
@@ -48,15 +48,6 @@ module olv_usrx_fs
     output fs_events_t events
 );
 
-  // The word FIFO is two deeper than the delay line, which lets one word a cycle flow with
-  // registered credits
-  localparam int unsigned FifoDepth = HecLatency + 2;
-  localparam int unsigned FifoIndexW = $clog2(FifoDepth);
-  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-
-  localparam int unsigned PloamSlots = Config.ploam_depth;
-  localparam int unsigned SlotW = (PloamSlots > 1) ? $clog2(PloamSlots) : 1;
-  localparam int unsigned SlotCountW = $clog2(PloamSlots + 1);
   localparam int unsigned PloamIndexW = $clog2(PloamWords);
 
   localparam logic [CrcW-1:0] CrcPoly = 8'h07;
@@ -92,15 +83,6 @@ module olv_usrx_fs
     return crc;
   endfunction
 
-  function automatic logic [BipW-1:0] count_ones(input logic [WordW-1:0] value);
-    logic [BipW-1:0] total;
-    total = '0;
-    for (int bit_index = 0; bit_index < WordW; bit_index++) begin
-      total += {{(BipW - 1) {1'b0}}, value[bit_index]};
-    end
-    return total;
-  endfunction
-
   function automatic state_e kind_state(input usrx_token_kind_e kind);
     case (kind)
       TokenReceived: return StHeader;
@@ -109,22 +91,7 @@ module olv_usrx_fs
     endcase
   endfunction
 
-  // Delay line and header decoder
-  logic                               data_take;
-  logic             [ HecLatency-1:0] delay_valid_q;
-  data_t                              delay_word_q    [HecLatency];
-  logic                               hec_valid;
-  logic             [  FsHeaderW-1:0] hec_header;
-  logic                               hec_corrected;
-  logic                               hec_failed;
-
-  // Word FIFO
-  entry_t                             fifo_q          [ FifoDepth];
-  logic             [ FifoIndexW-1:0] fifo_write_q;
-  logic             [ FifoIndexW-1:0] fifo_read_q;
-  logic             [ FifoCountW-1:0] fifo_count_q;
-  logic             [ FifoCountW-1:0] credit_used_q;
-  logic                               fifo_push;
+  // Header decoder and word FIFO
   logic                               head_valid;
   entry_t                             head;
 
@@ -162,16 +129,6 @@ module olv_usrx_fs
   logic                               onu_mismatch_d;
   logic             [       IndW-1:0] ind_q;
   logic             [       IndW-1:0] ind_d;
-  logic             [      WordW-1:0] bip_q;
-  logic             [      WordW-1:0] bip_d;
-  logic             [     CountW-1:0] cw_count_q;
-  logic             [     CountW-1:0] cw_count_d;
-  logic             [     CountW-1:0] cw_corrected_q;
-  logic             [     CountW-1:0] cw_corrected_d;
-  logic             [     CountW-1:0] cw_failed_q;
-  logic             [     CountW-1:0] cw_failed_d;
-  logic             [     CountW-1:0] symbols_q;
-  logic             [     CountW-1:0] symbols_d;
   logic                               alloc_open_q;
   logic                               alloc_open_d;
   logic                               payload_seen_q;
@@ -196,16 +153,13 @@ module olv_usrx_fs
   logic             [     OnuIdW-1:0] lone_onu;
   logic             [     FrameW-1:0] lone_frame;
   logic             [      TimeW-1:0] lone_time;
-  logic                               cw_decoded;
+  logic             [       BipW-1:0] bip_errors;
+  logic             [     CountW-1:0] cw_count;
+  logic             [     CountW-1:0] cw_corrected;
+  logic             [     CountW-1:0] cw_failed;
+  logic             [     CountW-1:0] symbols;
 
-  // PLOAMu FIFO
-  logic             [      WordW-1:0] ploam_mem_q     [PloamSlots] [PloamWords];
-  logic             [     OnuIdW-1:0] slot_onu_q      [PloamSlots];
-  logic             [ PloamSlots-1:0] slot_err_q;
-  logic             [      SlotW-1:0] write_slot_q;
-  logic             [      SlotW-1:0] read_slot_q;
-  logic             [PloamIndexW-1:0] read_index_q;
-  logic             [ SlotCountW-1:0] stored_q;
+  // PLOAMu message
   logic             [PloamIndexW-1:0] ploam_index_q;
   logic             [PloamIndexW-1:0] ploam_index_d;
   logic                               ploam_store_q;
@@ -214,7 +168,6 @@ module olv_usrx_fs
   logic                               ploam_slot_free;
   logic                               ploam_write;
   logic                               ploam_complete;
-  logic                               ploam_read_last;
 
   // Outputs
   logic                               beat_valid_d;
@@ -224,80 +177,20 @@ module olv_usrx_fs
   fs_events_t                         events_d;
   fs_events_t                         events_q;
 
-  // Delay line
-  assign data_take = data_valid && data_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delay_valid_q <= '0;
-    end else begin
-      delay_valid_q <= {delay_valid_q[HecLatency-2:0], data_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    delay_word_q[0] <= data_in;
-    for (int stage = 1; stage < HecLatency; stage++) begin
-      delay_word_q[stage] <= delay_word_q[stage-1];
-    end
-  end
-
-  olv_bch_hec #(
-      .HeaderW(FsHeaderW)
-  ) u_hec (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (data_take && data_in.burst_first && data_in.has_data),
-      .in_header    (data_in.data),
-      .out_valid    (hec_valid),
-      .out_header   (hec_header),
-      .out_corrected(hec_corrected),
-      .out_failed   (hec_failed)
+  // Header decoder and word FIFO
+  olv_usrx_fs_header #(
+      .data_t (data_t),
+      .entry_t(entry_t)
+  ) u_header (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .data_valid(data_valid),
+      .data_ready(data_ready),
+      .data_in   (data_in),
+      .word_take (word_take),
+      .head_valid(head_valid),
+      .head      (head)
   );
-
-  // Word FIFO
-  assign fifo_push  = delay_valid_q[HecLatency-1];
-  assign data_ready = credit_used_q < FifoCountW'(FifoDepth);
-  assign head_valid = fifo_count_q != '0;
-
-  // Reads below are compare muxes because the depths need not be powers of two
-  always_comb begin
-    head = fifo_q[0];
-    for (int entry = 1; entry < FifoDepth; entry++) begin
-      if (fifo_read_q == FifoIndexW'(entry)) head = fifo_q[entry];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_write_q  <= '0;
-      fifo_read_q   <= '0;
-      fifo_count_q  <= '0;
-      credit_used_q <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_write_q <= (fifo_write_q == FifoIndexW'(FifoDepth - 1)) ? '0 : fifo_write_q + 1'b1;
-      end
-      if (word_take) begin
-        fifo_read_q <= (fifo_read_q == FifoIndexW'(FifoDepth - 1)) ? '0 : fifo_read_q + 1'b1;
-      end
-      fifo_count_q  <= fifo_count_q + FifoCountW'(fifo_push) - FifoCountW'(word_take);
-      credit_used_q <= credit_used_q + FifoCountW'(data_take) - FifoCountW'(word_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FifoDepth; entry++) begin
-      if (fifo_push && fifo_write_q == FifoIndexW'(entry)) begin
-        fifo_q[entry] <= '{
-            word: delay_word_q[HecLatency-1],
-            hec_failed: hec_failed,
-            onu_id: hec_header[FsHeaderW-1-:OnuIdW],
-            ind: hec_header[FsHeaderW-1-OnuIdW-:IndW]
-        };
-      end
-    end
-  end
 
   // Token buffer
   assign token_ready = !token_held_q;
@@ -329,14 +222,12 @@ module olv_usrx_fs
   end
 
   // Parser
-  assign ploam_first     = ploam_index_q == '0;
-  // A slot freed by a read in this cycle still counts as taken, which keeps pl_ready off this path
-  assign ploam_slot_free = stored_q < SlotCountW'(PloamSlots);
-  assign lone_onu        = desc_first_q ? alloc_in.onu_id : burst_onu_q;
-  assign lone_frame      = desc_first_q ? alloc_in.frame : burst_frame_q;
-  assign lone_time       = desc_first_q ? alloc_in.start_time : burst_time_q;
-  assign words_left      = alloc_open_q ? words_left_q : alloc_in.grant;
-  assign dbru_word       = !alloc_open_q && alloc_in.dbru;
+  assign ploam_first = ploam_index_q == '0;
+  assign lone_onu    = desc_first_q ? alloc_in.onu_id : burst_onu_q;
+  assign lone_frame  = desc_first_q ? alloc_in.frame : burst_frame_q;
+  assign lone_time   = desc_first_q ? alloc_in.start_time : burst_time_q;
+  assign words_left  = alloc_open_q ? words_left_q : alloc_in.grant;
+  assign dbru_word   = !alloc_open_q && alloc_in.dbru;
 
   always_comb begin
     state_d         = state_q;
@@ -560,44 +451,12 @@ module olv_usrx_fs
     endcase
 
     // Record
-    beat_d.record.alloc_id = alloc_in.alloc_id;
-    beat_d.record.frame    = alloc_in.frame;
-    beat_d.record.dbru     = rec_dbru;
-    beat_d.record.bufocc   = rec_bufocc;
-    beat_d.record.crc_fail = rec_crc_fail;
-    beat_d.record.words    = '0;
-
-    // BIP and codeword counts over every word of the burst. The BIP takes the header as it came,
-    // not as the HEC corrected it.
-    bip_d                  = bip_q;
-    cw_count_d             = cw_count_q;
-    cw_corrected_d         = cw_corrected_q;
-    cw_failed_d            = cw_failed_q;
-    symbols_d              = symbols_q;
-    cw_decoded             = head.word.cw_end && head.word.cw_fec && !head.word.cw_undecoded;
-    if (word_take) begin
-      if (header_take) begin
-        bip_d          = '0;
-        cw_count_d     = '0;
-        cw_corrected_d = '0;
-        cw_failed_d    = '0;
-        symbols_d      = '0;
-      end
-      if (head.word.has_data) begin
-        bip_d = bip_d ^ head.word.data;
-      end
-      if (cw_decoded) begin
-        cw_count_d = cw_count_d + 1'b1;
-        if (head.word.cw_failed) begin
-          cw_failed_d = cw_failed_d + 1'b1;
-        end else begin
-          symbols_d = symbols_d + CountW'(head.word.cw_symbols);
-          if (head.word.cw_symbols != '0) begin
-            cw_corrected_d = cw_corrected_d + 1'b1;
-          end
-        end
-      end
-    end
+    beat_d.record.alloc_id     = alloc_in.alloc_id;
+    beat_d.record.frame        = alloc_in.frame;
+    beat_d.record.dbru         = rec_dbru;
+    beat_d.record.bufocc       = rec_bufocc;
+    beat_d.record.crc_fail     = rec_crc_fail;
+    beat_d.record.words        = '0;
 
     // Report
     beat_d.report.outcome      = outcome;
@@ -617,11 +476,11 @@ module olv_usrx_fs
       beat_d.report.frame        = burst_frame_q;
       beat_d.report.start_time   = burst_time_q;
       beat_d.report.ind          = ind_q;
-      beat_d.report.bip_errors   = (outcome == OutcomeOk) ? count_ones(bip_d) : '0;
-      beat_d.report.cw_count     = cw_count_d;
-      beat_d.report.cw_corrected = cw_corrected_d;
-      beat_d.report.cw_failed    = cw_failed_d;
-      beat_d.report.symbols      = symbols_d;
+      beat_d.report.bip_errors   = (outcome == OutcomeOk) ? bip_errors : '0;
+      beat_d.report.cw_count     = cw_count;
+      beat_d.report.cw_corrected = cw_corrected;
+      beat_d.report.cw_failed    = cw_failed;
+      beat_d.report.symbols      = symbols;
     end
 
     // Descriptor bookkeeping
@@ -659,11 +518,6 @@ module olv_usrx_fs
       rec_crc_fail_q  <= 1'b0;
       ploam_index_q   <= '0;
       ploam_store_q   <= 1'b0;
-      bip_q           <= '0;
-      cw_count_q      <= '0;
-      cw_corrected_q  <= '0;
-      cw_failed_q     <= '0;
-      symbols_q       <= '0;
       burst_onu_q     <= '0;
       burst_frame_q   <= '0;
       burst_time_q    <= '0;
@@ -687,11 +541,6 @@ module olv_usrx_fs
       rec_crc_fail_q  <= rec_crc_fail_d;
       ploam_index_q   <= ploam_index_d;
       ploam_store_q   <= ploam_store_d;
-      bip_q           <= bip_d;
-      cw_count_q      <= cw_count_d;
-      cw_corrected_q  <= cw_corrected_d;
-      cw_failed_q     <= cw_failed_d;
-      symbols_q       <= symbols_d;
       if (header_take) begin
         burst_fec_q   <= alloc_in.fec;
         burst_onu_q   <= alloc_in.onu_id;
@@ -713,60 +562,44 @@ module olv_usrx_fs
     end
   end
 
-  assign beat_valid      = beat_valid_q;
-  assign beat_out        = beat_q;
-  assign events          = events_q;
+  assign beat_valid = beat_valid_q;
+  assign beat_out   = beat_q;
+  assign events     = events_q;
 
-  // PLOAMu FIFO, whole messages only
-  assign pl_valid        = stored_q != '0;
-  assign ploam_read_last = pl_valid && pl_ready && read_index_q == PloamIndexW'(PloamWords - 1);
+  // BIP and codeword counts
+  olv_usrx_fs_bip #(
+      .data_t(data_t)
+  ) u_bip (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .word_take   (word_take),
+      .header_take (header_take),
+      .word        (head.word),
+      .bip_errors  (bip_errors),
+      .cw_count    (cw_count),
+      .cw_corrected(cw_corrected),
+      .cw_failed   (cw_failed),
+      .symbols     (symbols)
+  );
 
-  always_comb begin
-    pl_out       = '0;
-    pl_out.first = read_index_q == '0;
-    pl_out.last  = read_index_q == PloamIndexW'(PloamWords - 1);
-    for (int slot = 0; slot < PloamSlots; slot++) begin
-      if (read_slot_q == SlotW'(slot)) begin
-        for (int index = 0; index < PloamWords; index++) begin
-          if (read_index_q == PloamIndexW'(index)) pl_out.data = ploam_mem_q[slot][index];
-        end
-        pl_out.onu_id = slot_onu_q[slot];
-        pl_out.err    = slot_err_q[slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_slot_q <= '0;
-      read_slot_q  <= '0;
-      read_index_q <= '0;
-      stored_q     <= '0;
-    end else begin
-      if (ploam_complete) begin
-        write_slot_q <= (write_slot_q == SlotW'(PloamSlots - 1)) ? '0 : write_slot_q + 1'b1;
-      end
-      if (pl_valid && pl_ready) begin
-        read_index_q <= ploam_read_last ? '0 : read_index_q + 1'b1;
-      end
-      if (ploam_read_last) begin
-        read_slot_q <= (read_slot_q == SlotW'(PloamSlots - 1)) ? '0 : read_slot_q + 1'b1;
-      end
-      stored_q <= stored_q + SlotCountW'(ploam_complete) - SlotCountW'(ploam_read_last);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < PloamSlots; slot++) begin
-      if (ploam_write && write_slot_q == SlotW'(slot)) begin
-        for (int index = 0; index < PloamWords; index++) begin
-          if (ploam_index_q == PloamIndexW'(index)) ploam_mem_q[slot][index] <= head.word.data;
-        end
-        slot_onu_q[slot] <= burst_onu_q;
-        slot_err_q[slot] <= head.word.err || (!ploam_first && slot_err_q[slot]);
-      end
-    end
-  end
+  // PLOAMu FIFO
+  olv_usrx_fs_ploam #(
+      .Config (Config),
+      .ploam_t(ploam_t)
+  ) u_ploam (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (ploam_write),
+      .complete  (ploam_complete),
+      .word_index(ploam_index_q),
+      .word      (head.word.data),
+      .word_err  (head.word.err),
+      .onu_id    (burst_onu_q),
+      .slot_free (ploam_slot_free),
+      .pl_valid  (pl_valid),
+      .pl_ready  (pl_ready),
+      .pl_out    (pl_out)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -793,36 +626,6 @@ module olv_usrx_fs
   assert property (@(posedge clk) disable iff (!rst_n)
                    take_token |-> token_held_q && (state_q == StIdle || token_done));
 
-  olv_usrx_fs_word_fifo_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fifo_count_q <= FifoCountW'(FifoDepth) && fifo_count_q <= credit_used_q);
-
-  olv_usrx_fs_ploam_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_q <= SlotCountW'(PloamSlots));
-
-  olv_usrx_fs_ploam_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ploam_write |-> ploam_slot_free);
-
-  olv_usrx_fs_ploam_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pl_valid && !pl_ready |=> pl_valid && $stable(
-      pl_out
-  ));
-
-  // Waits for the first clock edge in reset, so a random start state does not trip it
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  olv_usrx_fs_ploam_reset_a :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> !pl_valid);
-
   // Words wait only behind a beat of their own, or for a token or a descriptor
   olv_usrx_fs_stall_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -831,23 +634,9 @@ module olv_usrx_fs
                    (state_q inside {StHeader, StAlloc} && !alloc_valid) ||
                    (state_q == StAlloc && !alloc_open_q && alloc_in.grant == '0));
 
-  olv_usrx_fs_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !data_ready |-> credit_used_q == FifoCountW'(FifoDepth));
-
-  olv_usrx_fs_hec_align_a :
-  assert property (@(posedge clk) disable iff (!rst_n) hec_valid == (fifo_push &&
-      delay_word_q[HecLatency-1].burst_first && delay_word_q[HecLatency-1].has_data));
-
-  olv_usrx_fs_hec_result_a :
-  assert property (@(posedge clk) disable iff (!rst_n) hec_valid |-> !(hec_corrected && hec_failed));
-
   olv_usrx_fs_header_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    header_take |-> head.word.burst_first && desc_first_q);
-
-  olv_usrx_fs_hec_parity_a :
-  assert property (@(posedge clk) disable iff (!rst_n) hec_valid && !hec_failed |-> !(^hec_header));
 
   olv_usrx_fs_received_key_a :
   assert property (@(posedge clk) disable iff (!rst_n) header_take |->
