@@ -297,15 +297,25 @@ package olv_pkg;
     logic [WordW-1:0] avail;
   } room_t;
 
-  // Surplus stage result, before room is applied
+  // Surplus offer of a visit, before the room is known
   typedef struct packed {
     logic                eligible;
     logic                probe;
     logic [DeficitW-1:0] allowance;
-    logic [WordW-1:0]    want;
-    logic [WordW-1:0]    rem_demand;
-    logic [WordW-1:0]    rem_max;
+    logic [WordW-1:0]    rem_least;
+    logic [WordW-1:0]    need;
+    logic [WordW-1:0]    probe_words;
   } sp_offer_t;
+
+  // Surplus candidate against the room, worked out in the first cycle of the charge step
+  typedef struct packed {
+    logic [WordW-1:0]    want;
+    logic                pass;
+    logic                exhausted;
+    logic                cut_ok;
+    logic [DeficitW-1:0] deficit_whole;
+    logic [DeficitW-1:0] deficit_cut;
+  } sp_fit_t;
 
   // Surplus grant after room is applied
   typedef struct packed {
@@ -313,6 +323,7 @@ package olv_pkg;
     logic [WordW-1:0]    data;
     logic [DeficitW-1:0] deficit;
     logic                again;
+    logic                held;
     logic                cut;
   } sp_grant_t;
 
