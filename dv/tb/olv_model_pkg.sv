@@ -207,6 +207,7 @@ package olv_model_pkg;
     int level_before;
     int latest_quantum;
     int latest_quanta[$];
+    int latest_start;
     bit latest_finishing;
     int latest_outcome;
     int current_frame;
@@ -1132,8 +1133,9 @@ package olv_model_pkg;
     function bit open_for_surplus(int slot);
       model_tcont_conf_t conf = live_tcont[slot];
       int granted = slot_state[slot].grant;
-      return eligible(slot) && conf.weight > 0 && slot_state[slot].demand > granted &&
-          conf.max_words > granted;
+      return eligible(
+          slot
+      ) && conf.weight > 0 && slot_state[slot].demand > granted && conf.max_words > granted;
     endfunction
 
     // Allowance of a deficit and weight at a quantum, all in 1/256 of a word
@@ -1144,8 +1146,11 @@ package olv_model_pkg;
     // Whole words that an allowance lets the slot take
     function int candidate_of(int slot, int allowance);
       int granted = slot_state[slot].grant;
-      return min2(allowance / FractionScale, min2(slot_state[slot].demand - granted,
-                                                  live_tcont[slot].max_words - granted));
+      return min2(
+          allowance / FractionScale,
+          min2(
+              slot_state[slot].demand - granted, live_tcont[slot].max_words - granted)
+      );
     endfunction
 
     // The minimum grant is tested on the T-CONT's record in the map
@@ -1206,22 +1211,26 @@ package olv_model_pkg;
       longint need = longint'(level_extras) + level_words;
       if (level > 0 && level_weight > 0 && need <= room)
         return saturate_fraction(
-            longint'(level) + (longint'(FractionScale) * (room - need)) / level_weight);
+            longint'(level) + (longint'(FractionScale) * (room - need)) / level_weight
+        );
       if (level > 0 && level_weight > 0)
         return saturate_fraction(
             longint'(level) - (longint'(FractionScale) * (need - room) + level_weight - 1) /
-            level_weight);
+            level_weight
+        );
       if (level > 0 && need <= room) return level;
       if (weight_sum == 0) return 0;
       return saturate_fraction(
-          (longint'(FractionScale) * (room - pending_extras) - deficit_sum) / weight_sum);
+          (longint'(FractionScale) * (room - pending_extras) - deficit_sum) / weight_sum
+      );
     endfunction
 
     // Quantum of a later fresh round
     function int later_quantum();
       if (weight_sum == 0) return 0;
-      return saturate_fraction((longint'(FractionScale) * floor0(room - pending_extras)) /
-                               weight_sum);
+      return saturate_fraction(
+          (longint'(FractionScale) * floor0(room - pending_extras)) / weight_sum
+      );
     endfunction
 
     // W and E for the next round, over the slots open after their visit. Only a slot whose
@@ -1244,12 +1253,13 @@ package olv_model_pkg;
       latest_quanta.delete();
       latest_finishing = 0;
       latest_rounds = 0;
+      latest_start = resume;
       if (pass_shortfall || room == 0) return;
       first_quantum = level_quantum();
 
       // The turn left open by a cut lasts until the finishing round reaches its slot
       open_start = turn_open;
-      turn_open  = 0;
+      turn_open = 0;
 
       for (int round = 1; round <= max_rounds; round++) begin
         int start = 0;
@@ -1331,8 +1341,9 @@ package olv_model_pkg;
 
       // Weighted grant. The slot cut last time already had this round's quantum added.
       if (open_for_surplus(slot)) begin
-        int allowance = open_turn ? slot_state[slot].deficit :
-            allowance_of(slot_state[slot].deficit, conf.weight, quantum);
+        int allowance = open_turn ? slot_state[slot].deficit : allowance_of(
+            slot_state[slot].deficit, conf.weight, quantum
+        );
         int candidate = candidate_of(slot, allowance);
         int extras = extras_of(slot);
         int words;
@@ -1358,8 +1369,7 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        if (words == demand - granted || words == max_words - granted)
-          slot_state[slot].deficit = 0;
+        if (words == demand - granted || words == max_words - granted) slot_state[slot].deficit = 0;
         else slot_state[slot].deficit = allowance - FractionScale * words;
       end else slot_state[slot].deficit = 0;
     endfunction
@@ -1459,8 +1469,7 @@ package olv_model_pkg;
 
     // The sums that the latest assured sweep gathered for the first fresh round
     function void level_sums(output int room_left, output int weights, output int extras,
-                             output longint deficits,
-                             output longint words, output int short_weight,
+                             output longint deficits, output longint words, output int short_weight,
                              output int level_extra_words);
       room_left = room_assured;
       weights = weight_sum_assured;
@@ -1506,7 +1515,8 @@ package olv_model_pkg;
       if (level_now == level_before && fixed_unfinished)
         candidates.push_back(fixed_unfinished_quantum);
       foreach (latest_quanta[index]) begin
-        started = (index == 0) ? latest_quanta[0] : saturate_fraction(started + latest_quanta[index]);
+        started = (index == 0) ? latest_quanta[0] :
+            saturate_fraction(started + latest_quanta[index]);
         if (started == level_now) candidates.push_back(latest_quanta[index]);
       end
       candidates = candidates.unique();
@@ -1535,6 +1545,31 @@ package olv_model_pkg;
 
     function int resume_pointer();
       return resume;
+    endfunction
+
+    // Resume pointer at the start of the latest pass's surplus rounds, where a finishing round
+    // began
+    function int start_pointer();
+      return latest_start;
+    endfunction
+
+    // T-CONTs that the latest pass left open for surplus with a record below the minimum grant
+    function int held_count();
+      int held = 0;
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        if (open_for_surplus(slot) && slot_state[slot].grant < live_param.min_grant) held++;
+      end
+      return held;
+    endfunction
+
+    function int deficit_of(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].deficit;
+    endfunction
+
+    function int report_age_of(int alloc_id);
+      if (!live_holds(alloc_id)) return 0;
+      return slot_state[slot_of(alloc_id)].report_age;
     endfunction
 
     function void set_deficit(int alloc_id, int deficit);

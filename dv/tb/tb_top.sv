@@ -90,6 +90,7 @@ module tb;
   `include "tests_review.svh"
   `include "tests_meet.svh"
   `include "tests_stress.svh"
+  `include "tests_surplus.svh"
 
   initial begin
     string name;
@@ -107,6 +108,7 @@ module tb;
     if (!matched) run_review_test(name, matched);
     if (!matched) run_meet_test(name, matched);
     if (!matched) run_stress_test(name, matched);
+    if (!matched) run_surplus_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();

@@ -61,11 +61,10 @@ function automatic int target_room(int prefix);
   return room;
 endfunction
 
-// Percentage of the words left by the quiet prefix, overheads, PLOAMu and DBRu words that a map
-// grants as data. ONUs follow Alloc-ID % num_onu.
-function automatic real target_fill(olv_map_result map);
+// Words left for data by the quiet prefix, overheads, PLOAMu and DBRu words of a map. ONUs follow
+// Alloc-ID % num_onu.
+function automatic int target_available(olv_map_result map);
   int available = env.cfg.frame_words - env.quiet_prefix((map.frame + 1) % 65536);
-  int data = 0;
   foreach (map.records[index]) begin
     model_rec_t record = map.records[index];
     bit opens_burst = (index == 0) || (record.alloc_id % env.cfg.num_onu !=
@@ -75,9 +74,36 @@ function automatic real target_fill(olv_map_result map);
       if (record.ploam) available -= olv_pkg::PloamWords;
     end
     if (record.dbru) available -= olv_pkg::DbruWords;
+  end
+  return available;
+endfunction
+
+// Percentage of the words left for data that a map grants as data
+function automatic real target_fill(olv_map_result map);
+  int available = target_available(map);
+  int data = 0;
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
     data += record.grant - (record.dbru ? olv_pkg::DbruWords : 0);
   end
   return (available > 0) ? 100.0 * data / available : 0.0;
+endfunction
+
+// Words of a map left idle: neither quiet, overhead, PLOAMu nor granted
+function automatic int target_idle(olv_map_result map);
+  int data = 0;
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    data += record.grant - (record.dbru ? olv_pkg::DbruWords : 0);
+  end
+  return target_available(map) - data;
+endfunction
+
+// One quantum of a T-CONT in words: its weight times the largest round quantum measured, which
+// is in 1/256 of a word, or the minimum grant if that is larger
+function automatic real target_quantum_words(int weight, int largest);
+  real words = weight * largest / 256.0;
+  return (words > env.live_params.min_grant) ? words : env.live_params.min_grant;
 endfunction
 
 // Max-min fair split of `room` words: each T-CONT gets the lesser of its cap and its weight times
@@ -111,10 +137,11 @@ function automatic void target_water_fill(int caps[int], int weights[int], longi
   end
 endfunction
 
-// Maxima nested so that each surplus round stops most of the weight still in it. Group r can
-// take one word per unit of weight beyond what rounds 1 to r-1 offered it. We follow the room from
-// `room`, R at the start of round 1, through the rounds as the specification sizes them; the
-// T-CONTs left after the last group keep the largest maximum.
+// Maxima nested so that each round of water filling from zero stops most of the weight still in
+// it. Group r can take one word per unit of weight beyond what rounds 1 to r-1 offered it. We
+// follow the room from `room` through rounds whose quantum is the room per unit of weight,
+// rounded up and at least the minimum grant; the T-CONTs left after the last group keep the
+// largest maximum.
 function automatic void target_nested_maxima(int weights[int], int guaranteed, int room,
                                              output int maxima[int]);
   int count = env.cfg.num_tcont;
@@ -177,21 +204,47 @@ task automatic target_mixed_provision(output int weights[int], output int maxima
             "only %0d of the weight %0d is capped at 10 or 40 words", low_weight, weight_sum));
 endtask
 
+// T-CONTs watched while a fairness run measures: maps in which one was held below the minimum
+// grant with a deficit, polls that kept its report fresh, and its oldest report
+int target_watch[$];
+int target_watch_held = 0;
+int target_watch_polls = 0;
+int target_watch_oldest = 0;
+
+function automatic void target_watch_map(olv_map_result map);
+  int data[int];
+  target_data_of(map, data);
+  foreach (target_watch[index]) begin
+    int alloc_id = target_watch[index];
+    bit listed = 0;
+    foreach (map.records[position]) if (map.records[position].alloc_id == alloc_id) listed = 1;
+    if (listed && data[alloc_id] == 0) target_watch_polls++;
+    if ((!data.exists(alloc_id) || data[alloc_id] == 0) && env.model.deficit_of(alloc_id) > 0)
+      target_watch_held++;
+    if (env.model.report_age_of(alloc_id) > target_watch_oldest)
+      target_watch_oldest = env.model.report_age_of(alloc_id);
+  end
+endfunction
+
 // Surplus of every T-CONT over `frames` overloaded maps against its max-min fair share. The
-// share of each map is the water filling of the room that the configuration leaves once every
-// T-CONT has its burst, DBRu and assured words, with caps of min(demand, maximum) less the
-// assured words. One quantum of a T-CONT is its weight times the largest round quantum of the
-// model in those maps. With `quiet` set, quiet windows shorten some of the maps.
-task automatic target_fairness(string figure, int frames, int weights[int], int maxima[int],
-                               int assured[int], bit quiet);
+// share of each map is the water filling of the words the map leaves for data, less the assured
+// words, with caps of min(demand, maximum) less the assured words. One quantum of a T-CONT is
+// the larger of its weight times the largest round quantum and the minimum grant. QUANTUM shows
+// the first fresh round's quantum only, so the largest one of each map comes from the model's
+// rounds. With `quiet` set, quiet windows shorten some of the maps. The lowest fill of the maps
+// is returned as well.
+task automatic target_fairness_run(string figure, int frames, int weights[int], int maxima[int],
+                                   int assured[int], bit quiet, output real worst,
+                                   output real lowest_fill);
   int count = env.cfg.num_tcont;
   longint measured[int];
   real share[int];
   int largest = 0;
   int short_maps = 0;
-  real worst = 0.0;
   real worst_words = 0.0;
   int worst_alloc_id = -1;
+  worst = 0.0;
+  lowest_fill = 100.0;
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     measured[alloc_id] = 0;
     share[alloc_id] = 0.0;
@@ -203,6 +256,7 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
     real shares[int];
     int unsigned shown;
     int room;
+    real fill;
     longint total_caps = 0;
     env.wait_map_done();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable) begin
@@ -216,10 +270,16 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
     env.read(RegQuantum, shown);
     env.check(shown == env.model.quantum(), $sformatf(
               "QUANTUM %0d, the model's first fresh quantum %0d", shown, env.model.quantum()));
+    env.read(RegLevel, shown);
+    env.check(shown == env.model.carried_level(), $sformatf(
+              "LEVEL %0d, the model's carried level %0d", shown, env.model.carried_level()));
     if (env.model.largest_quantum() > largest) largest = env.model.largest_quantum();
+    fill = target_fill(env.open_map);
+    if (fill < lowest_fill) lowest_fill = fill;
+    target_watch_map(env.open_map);
 
     // The room of this map and every T-CONT's cap
-    room = target_room(env.quiet_prefix((env.open_map.frame + 1) % 65536));
+    room = target_available(env.open_map);
     target_data_of(env.open_map, data);
     for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
       int demand = env.model.demand_for_invariant(alloc_id);
@@ -228,14 +288,7 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
       caps[alloc_id] = (cap > 0) ? cap : 0;
       total_caps += caps[alloc_id];
       room -= assured[alloc_id];
-      if (!data.exists(alloc_id)) begin
-        env.error($sformatf(
-                  "Alloc-ID %0d has no allocation in the map of frame %0d, so the room is not known",
-                  alloc_id,
-                  env.open_map.frame
-                  ));
-        data[alloc_id] = 0;
-      end
+      if (!data.exists(alloc_id)) data[alloc_id] = 0;
       measured[alloc_id] += data[alloc_id] - assured[alloc_id];
     end
     if (total_caps <= room) short_maps++;
@@ -247,7 +300,7 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
   foreach (measured[alloc_id]) begin
     real words = (measured[alloc_id] > share[alloc_id]) ? measured[alloc_id] - share[alloc_id] :
         share[alloc_id] - measured[alloc_id];
-    real quanta = (largest > 0) ? words / (weights[alloc_id] * largest) : 0.0;
+    real quanta = (largest > 0) ? words / target_quantum_words(weights[alloc_id], largest) : 0.0;
     if (quanta > worst) begin
       worst = quanta;
       worst_words = words;
@@ -256,9 +309,10 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
   end
 
   $display(
-      "FIGURE %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, %0.1f words, largest round quantum %0d, %0d maps)",
+      "FIGURE %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, %0.1f words, largest round quantum %0d/256 words from the model's rounds, minimum grant %0d, %0d maps, lowest fill %0.3f%%)",
       figure, worst, worst_alloc_id, worst_alloc_id < 0 ? 0 : weights[worst_alloc_id],
-      worst_alloc_id < 0 ? 0 : maxima[worst_alloc_id], worst_words, largest, frames);
+      worst_alloc_id < 0 ? 0 : maxima[worst_alloc_id], worst_words, largest,
+      env.live_params.min_grant, frames, lowest_fill);
   if (worst_alloc_id >= 0) begin
     $display("%s: Alloc-ID %0d got %0d surplus words, share %0.1f", figure, worst_alloc_id,
              measured[worst_alloc_id], share[worst_alloc_id]);
@@ -276,55 +330,61 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
             ));
 endtask
 
+task automatic target_fairness(string figure, int frames, int weights[int], int maxima[int],
+                               int assured[int], bit quiet);
+  real worst;
+  real lowest_fill;
+  target_fairness_run(figure, frames, weights, maxima, assured, quiet, worst, lowest_fill);
+endtask
+
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
-// QUANTUM read in each. With `worked` set, every map must run the two fresh rounds of the worked
-// case, after a finishing round at the quantum that the map before left unfinished.
+// QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
+// steady: every map runs one fresh round at a quantum that stays within one word of 187,896
+// (the example's third map), and the frame is full.
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
                                    inout int measured);
-  int left_quantum = -1;
   for (int index = 0; index < maps; index++) begin
     int unsigned shown;
+    int unsigned level;
     int rounds;
     bit finishing;
-    int first;
-    int second;
     real fill;
     env.wait_map_done();
     rounds = env.model.rounds_run();
     finishing = env.model.finishing_round();
-    first = env.model.fresh_quantum(1);
-    second = env.model.fresh_quantum(2);
     env.read(RegQuantum, shown);
     env.check(shown == env.model.quantum(), $sformatf(
               "QUANTUM %0d, the model's first fresh quantum %0d", shown, env.model.quantum()));
+    env.read(RegLevel, level);
+    env.check(level == env.model.carried_level(), $sformatf(
+              "LEVEL %0d, the model's carried level %0d", level, env.model.carried_level()));
 
-    // Under steady overload the last slot is cut by the minimum grant in every map, so each map
-    // opens by finishing that round. Its quantum depends on the map before, so we take it from
-    // the model's record of that map. It serves at most 16 words, too few to move either quantum.
     if (worked) begin
-      env.check(rounds == 2 + int'(finishing) && first == 27 && second == 707, $sformatf(
-                "%s: %0d rounds with fresh quanta %0d and %0d, the worked case has 27 and 707",
-                label,
-                rounds,
-                first,
-                second
-                ));
-      if (finishing && left_quantum >= 0) begin
-        env.check(env.model.round_quantum(1) == left_quantum, $sformatf(
-                  "%s: finishing round at quantum %0d, the map before left one at %0d",
-                  label,
-                  env.model.round_quantum(
-                      1
-                  ),
-                  left_quantum
-                  ));
-      end
-      left_quantum = env.model.round_unfinished() ? env.model.unfinished_round_quantum() : -1;
+      env.check(
+          rounds == 1 && !finishing && shown >= 187896 - 256 && shown <= 187896 + 256 &&
+                    level == shown,
+          $sformatf(
+          "%s: %0d rounds%s, QUANTUM %0d and LEVEL %0d; the worked example steadies at one round of 187,896",
+          label,
+          rounds,
+          finishing ? " with a finishing round" : "",
+          shown,
+          level
+          ));
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
     end else begin
       fill = target_fill(env.open_map);
+      if (worked) begin
+        env.check(target_idle(env.open_map) == 0, $sformatf(
+                  "%s: %0d words idle, the worked example fills the frame",
+                  label,
+                  target_idle(
+                      env.open_map
+                  )
+                  ));
+      end
       if (env.verbose) begin
         $display("%s: map of frame %0d fills %0.3f%%, %squanta %0d %0d %0d %0d", label,
                  env.open_map.frame, fill, finishing ? "finishing round, " : "",
@@ -338,31 +398,34 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
   end
 endtask
 
-// Every T-CONT backlogged, a commit pending at each measured strobe and the
-// densest intake: the map must end within 30,000 cycles
-task automatic worst_case_run(string figure, bit nested);
+// Every T-CONT backlogged, a commit pending at each measured strobe and the densest intake: the
+// map must end within 30,000 cycles. With `rounds` set, weights 1 to 16 and no guarantee leave
+// so little surplus per unit of weight that low weights are held below the minimum grant, and
+// passes of a finishing round and three fresh rounds come often. We measure every map and
+// require some of that kind.
+task automatic worst_case_run(string figure, bit rounds);
   int count = env.cfg.num_tcont;
   int highest = 0;
   int measured = 0;
-  int maxima[int];
-  env.cfg.watchdog_cycles = 30 * longint'(env.cfg.frame_words);
+  int frames = rounds ? 48 : 6;
+  int longest_maps = 0;
+  int longest_start = -1;
+  int longest_cycles = 0;
+  int weights[int];
+  env.cfg.watchdog_cycles = (frames + 24) * longint'(env.cfg.frame_words);
   env.start();
-  target_provision(count, 4, 8, 4, 8);
-  for (int alloc_id = 0; alloc_id < count; alloc_id++) maxima[alloc_id] = WordMax;
-
-  // Nested maxima keep every surplus round short of the room, so all of them sweep every slot.
-  // Round 1 starts after the fixed and assured sweeps have charged 12 words, a DBRu and the
-  // overheads of every burst.
-  if (nested) begin
-    int weights[int];
-    for (int alloc_id = 0; alloc_id < count; alloc_id++) weights[alloc_id] = 1 + alloc_id % 4;
-    target_nested_maxima(weights, 12, target_room(0) - 12 * count, maxima);
+  if (rounds) begin
+    for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 70);
+    for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
     for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
-      if (maxima[alloc_id] == WordMax) continue;
-      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8,
-                    maxima[alloc_id], weights[alloc_id]);
+      weights[alloc_id] = 1 + alloc_id % 16;
+      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, WordMax,
+                    weights[alloc_id]);
     end
     env.commit();
+  end else begin
+    target_provision(count, 4, 8, 4, 8);
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) weights[alloc_id] = 1 + alloc_id % 4;
   end
   for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   env.run_frames(6);
@@ -373,14 +436,21 @@ task automatic worst_case_run(string figure, bit nested);
     tcont.mute = 1;
   end
 
-  for (int frame = 0; frame < 6; frame++) begin
+  for (int frame = 0; frame < frames; frame++) begin
     int last;
     int register_highest;
+    int alloc_id = frame % count;
 
-    // A commit waiting for the next strobe, with one real change
+    // A commit waiting for the next strobe, with one real change of weight
     env.wait_map_done();
-    env.tcont_set(frame, frame % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, maxima[frame],
-                  1 + (frame + 1) % 4);
+    weights[alloc_id] = 1 + (weights[alloc_id] + 7) % 16;
+    if (rounds) begin
+      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, WordMax,
+                    weights[alloc_id]);
+    end else begin
+      env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 4 << 8, 8 << 8, WordMax,
+                    weights[alloc_id]);
+    end
     env.commit();
     env.run_frames(1);
     target_dense_intake(count);
@@ -394,24 +464,31 @@ task automatic worst_case_run(string figure, bit nested);
                 ));
       continue;
     end
-    if (nested) begin
-      env.check(env.model.rounds_run() == env.cfg.max_rounds, $sformatf(
-                "map of frame %0d ran %0d surplus rounds, the population is built for %0d",
-                env.open_map.frame,
-                env.model.rounds_run(),
-                env.cfg.max_rounds
-                ));
-    end
     env.read_map_cycles(last, register_highest);
     env.check(last == env.open_map.done_cycle, $sformatf(
               "MAP_CYCLES shows %0d, map_done was seen in cycle %0d", last, env.open_map.done_cycle
               ));
     if (last > highest) highest = last;
     measured++;
+
+    // A finishing round from the resume pointer, then three fresh rounds over every slot
+    if (env.model.finishing_round() && env.model.rounds_run() == env.cfg.max_rounds) begin
+      longest_maps++;
+      if (longest_start < 0 || env.model.start_pointer() < longest_start) begin
+        longest_start  = env.model.start_pointer();
+        longest_cycles = last;
+      end
+    end
   end
 
-  $display("FIGURE %s: %0d cycles from the strobe to map_done, highest of %0d maps, rounds %0d",
-           figure, highest, measured, env.model.rounds_run());
+  $display("FIGURE %s: %0d cycles from the strobe to map_done, highest of %0d maps", figure,
+           highest, measured);
+  if (rounds) begin
+    $display(
+        "FIGURE %s: %0d maps ran a finishing round and three fresh rounds, the longest from slot %0d took %0d cycles",
+        figure, longest_maps, longest_start, longest_cycles);
+    env.check(longest_maps > 0, "no map ran a finishing round and three fresh rounds");
+  end
   env.check(measured > 0, "no map of the worst case was measured");
   env.check(highest <= TargetMapCycles, $sformatf(
             "worst-case map took %0d cycles, target %0d", highest, TargetMapCycles));
@@ -423,7 +500,7 @@ task automatic test_worst_case();
   worst_case_run("worst_case", 0);
 endtask
 
-// The same with nested maxima, so that all four surplus rounds sweep every slot
+// The same with a finishing round and three fresh rounds in many passes
 task automatic test_worst_rounds();
   worst_case_run("worst_rounds", 1);
 endtask
@@ -631,7 +708,7 @@ task automatic test_overload_mixed();
     env.commit();
     env.run_frames(14);
 
-    // The first fresh round has Q = 27 and the second Q = 707
+    // One fresh round near the example's steady quantum
     target_measure_fill("overload_mixed worked case", 8, 1, lowest, measured);
   end else begin
     for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
@@ -674,8 +751,8 @@ task automatic test_fairness_mixed();
   target_fairness("fairness_mixed", 64, weights, maxima, assured, 1);
 endtask
 
-// Maxima nested so that every surplus round stops most of the weight still in it: the rounds
-// run out before the room does
+// Maxima nested so that every round of water filling from zero stops most of the weight still in
+// it: four such rounds run out before the room does, and the carried level must fill the maps
 task automatic test_overload_nested();
   int count = env.cfg.num_tcont;
   int weights[int];

@@ -1,0 +1,453 @@
+// Surplus rounds at full size: carried level, cuts, held grants and churn, included in module tb
+
+// Profiles of the given overheads, ONU o on profile o % 4, every ONU active
+task automatic surplus_onus(int overhead0, int overhead1, int overhead2, int overhead3);
+  int overhead[4] = '{overhead0, overhead1, overhead2, overhead3};
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, overhead[profile]);
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
+endtask
+
+// Report-sourced T-CONTs on ONU alloc_id % num_onu with no guarantee, all backlogged, then a
+// commit
+task automatic surplus_provision(int weights[int], int maxima[int]);
+  foreach (weights[alloc_id]) begin
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, maxima[alloc_id],
+                  weights[alloc_id]);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+endtask
+
+// Weight 1, maxima of 4, 12, 32, 64, 128 and 256 words on groups of 512, 256, 128, 64, 32 and 16,
+// and 16 unlimited in the last slots. With overheads of 42, 42, 43 and 43 words and a DBRu for
+// each T-CONT, R - E is 26,976 and the fair level 342 words.
+function automatic void surplus_nested_population(output int weights[int], output int maxima[int]);
+  int bounds[6] = '{512, 768, 896, 960, 992, 1008};
+  int levels[6] = '{4, 12, 32, 64, 128, 256};
+  weights.delete();
+  maxima.delete();
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+    for (int group = 5; group >= 0; group--)
+    if (alloc_id < bounds[group]) maxima[alloc_id] = levels[group];
+  end
+endfunction
+
+// Every T-CONT reports a backlog in the frame after the commit, so the map built in the next
+// frame is the first of the steady population. Returns with that map done.
+task automatic surplus_first_map(string label, output real fill);
+  env.run_frames(1);
+  target_dense_intake(env.cfg.num_tcont);
+  env.run_frames(1);
+  env.wait_map_done();
+  fill = target_fill(env.open_map);
+  $display(
+      "%s: first map of the population (frame %0d) fills %0.3f%%, %0d rounds, QUANTUM %0d, %0d T-CONTs held below the minimum grant",
+      label, env.open_map.frame, fill, env.model.rounds_run(), env.model.quantum(),
+      env.model.held_count());
+endtask
+
+// Fill, QUANTUM, LEVEL and RESUME of the map just done, against the model
+task automatic surplus_check_registers(string label);
+  int unsigned value;
+  env.read(RegQuantum, value);
+  env.check(value == env.model.quantum(), $sformatf(
+            "%s: QUANTUM %0d, the model's %0d", label, value, env.model.quantum()));
+  env.read(RegLevel, value);
+  env.check(value == env.model.carried_level(), $sformatf(
+            "%s: LEVEL %0d, the model's %0d", label, value, env.model.carried_level()));
+  env.read(RegResume, value);
+  env.check(
+      value[olv_pkg::SlotW-1:0] == env.model.resume_pointer() &&
+                value[ResumeTurnOpenBit] == env.model.resume_turn_open() &&
+                value[ResumeUnfinishedBit] == env.model.round_unfinished(),
+      $sformatf(
+      "%s: RESUME 0x%05x, the model's pointer %0d, open %b, unfinished %b",
+      label,
+      value,
+      env.model.resume_pointer(),
+      env.model.resume_turn_open(),
+      env.model.round_unfinished()
+      ));
+endtask
+
+// The nested population: from the second map every map fills at least 99% and, over 64 maps,
+// every T-CONT stays within one quantum of its share. Then a quarter of the T-CONTs change
+// weight and maximum in mid-run, and every map after the change is reported.
+task automatic test_surplus_level();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  real first_fill;
+  real worst;
+  real lowest;
+  real lowest_after = 100.0;
+  real first_after = 0.0;
+  env.cfg.watchdog_cycles = (64 + 48) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(42, 42, 43, 43);
+  surplus_nested_population(weights, maxima);
+  foreach (weights[alloc_id]) assured[alloc_id] = 0;
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_level", first_fill);
+  env.run_frames(1);
+  target_fairness_run("surplus_level", 64, weights, maxima, assured, 0, worst, lowest);
+  $display(
+      "FIGURE surplus_level: %0.3f%% lowest fill of 64 maps from the second of the population (first map %0.3f%%), %0.2f quanta from the fair share at worst",
+      lowest, first_fill, worst);
+  env.check(
+      lowest >= TargetFillPercent, $sformatf(
+      "surplus_level: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
+      ));
+
+  // A quarter of the T-CONTs change weight and maximum
+  env.wait_map_done();
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id += 4) begin
+    weights[alloc_id] = 1 + (alloc_id / 4) % 8;
+    maxima[alloc_id]  = (alloc_id % 3 == 0) ? WordMax : 8 + alloc_id % 200;
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, maxima[alloc_id],
+                  weights[alloc_id]);
+  end
+  env.commit();
+  env.run_frames(1);
+  for (int index = 0; index < 16; index++) begin
+    real fill;
+    env.wait_map_done();
+    surplus_check_registers("surplus_level after the change");
+    fill = target_fill(env.open_map);
+    $display("surplus_level: map %0d after the change fills %0.3f%%, %0d rounds%s", index + 1, fill,
+             env.model.rounds_run(), env.model.finishing_round() ? " with a finishing round" : "");
+    if (index == 0) first_after = fill;
+    else if (fill < lowest_after) lowest_after = fill;
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE surplus_level change: %0.3f%% lowest fill of the 15 maps from the second after a commit that changed a quarter of the T-CONTs (first map %0.3f%%)",
+      lowest_after, first_after);
+  env.check(lowest_after >= TargetFillPercent, $sformatf(
+            "surplus_level: fill %0.3f%% from the second map after the change, target %0.1f%%",
+            lowest_after,
+            TargetFillPercent
+            ));
+endtask
+
+// The nested population under quiet windows, which move the level so that the unlimited
+// T-CONT in slot N-1 rounds over the room: it must be cut to what fits, not refused, and less
+// than the minimum grant plus its burst's extras may stay idle
+task automatic test_surplus_cut();
+  int weights[int];
+  int maxima[int];
+  int last = env.cfg.num_tcont - 1;
+  int cut_maps = 0;
+  int most_idle = 0;
+  real first_fill;
+  real lowest = 100.0;
+  env.cfg.watchdog_cycles = (48 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(42, 42, 43, 43);
+  surplus_nested_population(weights, maxima);
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_cut", first_fill);
+  env.run_frames(1);
+
+  for (int index = 0; index < 48; index++) begin
+    int data[int];
+    int extras;
+    int idle;
+    real fill;
+    env.wait_map_done();
+    if (index % 5 == 1) env.quiet_port(2, 333 + 7 * index);
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("surplus_cut: map of frame %0d did not end normally", env.open_map.frame
+                ));
+      env.run_frames(1);
+      continue;
+    end
+    surplus_check_registers("surplus_cut");
+    fill = target_fill(env.open_map);
+    if (fill < lowest) lowest = fill;
+
+    // A cut at the last slot: its grant is what fitted
+    if (env.model.resume_pointer() == last && env.model.resume_turn_open()) begin
+      target_data_of(env.open_map, data);
+      idle = target_idle(env.open_map);
+      extras = env.live_params.overhead[(last % env.cfg.num_onu) % env.cfg.num_profile] +
+          olv_pkg::PloamWords + olv_pkg::DbruWords;
+      cut_maps++;
+      if (idle > most_idle) most_idle = idle;
+      env.check(data.exists(last) && data[last] > 0, $sformatf(
+                "surplus_cut: Alloc-ID %0d was cut with nothing granted in the map of frame %0d",
+                last,
+                env.open_map.frame
+                ));
+      env.check(idle < env.live_params.min_grant + extras, $sformatf(
+                "surplus_cut: %0d words idle after the cut in the map of frame %0d, limit %0d",
+                idle,
+                env.open_map.frame,
+                env.live_params.min_grant + extras
+                ));
+    end
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE surplus_cut: %0d maps cut the unlimited T-CONT in slot %0d, at most %0d words idle after a cut, lowest fill %0.3f%% (first map %0.3f%%)",
+      cut_maps, last, most_idle, lowest, first_fill);
+  env.check(cut_maps > 0, "surplus_cut: no map cut the T-CONT in the last slot");
+endtask
+
+// The first map of 1,024 uncapped T-CONTs of weight 1 (or 1 to 16 with +weights=16): the later
+// rounds grant the small increments on top of records already at the minimum grant, and every
+// map from the second fills at least 99%
+task automatic test_surplus_record();
+  int weights[int];
+  int maxima[int];
+  int spread = 1;
+  int unsigned first_quantum;
+  int beyond = 0;
+  int data[int];
+  real first_fill;
+  real lowest = 100.0;
+  int measured = 0;
+  void'($value$plusargs("weights=%d", spread));
+  env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(42, 42, 43, 43);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1 + alloc_id % spread;
+    maxima[alloc_id]  = WordMax;
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_record", first_fill);
+
+  // Round 1 from zero gives each T-CONT floor(w * Q / 256) words at most, so a T-CONT with more
+  // had a later round's increment
+  env.read(RegQuantum, first_quantum);
+  env.check(first_quantum == env.model.quantum(), $sformatf(
+            "surplus_record: QUANTUM %0d, the model's %0d", first_quantum, env.model.quantum()));
+  target_data_of(env.open_map, data);
+  foreach (data[alloc_id]) begin
+    if (data[alloc_id] > longint'(weights[alloc_id]) * first_quantum / 256) beyond++;
+  end
+  env.check(beyond > 0, "surplus_record: no T-CONT got more than round 1 gave in the first map");
+  if (env.model.held_count() == 0) begin
+    env.check(first_fill >= TargetFillPercent, $sformatf(
+              "surplus_record: first map holds no T-CONT below the minimum grant and fills %0.3f%%",
+              first_fill
+              ));
+  end
+  env.run_frames(1);
+  target_measure_fill("surplus_record", 24, 0, lowest, measured);
+  $display(
+      "FIGURE surplus_record: first map %0.3f%% with %0d T-CONTs above round 1's words, lowest fill %0.3f%% of %0d maps from the second, weights 1 to %0d",
+      first_fill, beyond, lowest, measured, spread);
+  env.check(
+      lowest >= TargetFillPercent, $sformatf(
+      "surplus_record: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
+      ));
+endtask
+
+// Weights 1 to 16, with ONUs 0 to 63 carrying T-CONTs of weight 1 to 4 only: at about 3.2 words
+// per unit of weight a pass often leaves every T-CONT of such an ONU below the minimum grant.
+// No room may be set aside for those bursts, so every map from the second fills at least 99%.
+task automatic test_surplus_bursts();
+  int weights[int];
+  int maxima[int];
+  int small_onus = env.cfg.num_onu / 4;
+  int closed_maps = 0;
+  int most_closed = 0;
+  real first_fill;
+  real lowest = 100.0;
+  env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    int onu = alloc_id % env.cfg.num_onu;
+    weights[alloc_id] = (onu < small_onus) ? 1 + alloc_id / env.cfg.num_onu : 5 + alloc_id % 12;
+    maxima[alloc_id]  = WordMax;
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_bursts", first_fill);
+  env.run_frames(1);
+
+  for (int index = 0; index < 32; index++) begin
+    bit open[int];
+    int closed = 0;
+    real fill;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "surplus_bursts: map of frame %0d did not end normally", env.open_map.frame));
+      env.run_frames(1);
+      continue;
+    end
+    surplus_check_registers("surplus_bursts");
+    foreach (env.open_map.records[position])
+    open[env.open_map.records[position].alloc_id%env.cfg.num_onu] = 1;
+    for (int onu = 0; onu < small_onus; onu++) if (!open.exists(onu)) closed++;
+    if (closed > 0) closed_maps++;
+    if (closed > most_closed) most_closed = closed;
+    fill = target_fill(env.open_map);
+    if (fill < lowest) lowest = fill;
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE surplus_bursts: %0.3f%% lowest fill of 32 maps from the second (first map %0.3f%%); %0d maps left some of the %0d low-weight ONUs without a burst, at most %0d",
+      lowest, first_fill, closed_maps, small_onus, most_closed);
+  env.check(closed_maps > 0, "surplus_bursts: every low-weight ONU opened its burst in every map");
+  env.check(
+      lowest >= TargetFillPercent, $sformatf(
+      "surplus_bursts: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
+      ));
+endtask
+
+// Weights 1 to 16 and about 2.3 words per unit of weight with a poll interval of 255: a weight-1
+// T-CONT waits several frames below the minimum grant and sends no DBRu meanwhile. The poll for
+// an aging report keeps it fresh, its deficit survives (read back with READ_TCONT), and over 64
+// maps it stays within one quantum of its share.
+task automatic test_surplus_aging();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  real first_fill;
+  real worst;
+  real lowest;
+  int read_back = 0;
+  env.cfg.watchdog_cycles = (64 + 40) * longint'(env.cfg.frame_words);
+  env.start();
+  env.param_set(ParamPollInterval, 255);
+  surplus_onus(70, 70, 70, 70);
+  target_watch.delete();
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1 + alloc_id % 16;
+    maxima[alloc_id]  = WordMax;
+    assured[alloc_id] = 0;
+    if (weights[alloc_id] == 1) target_watch.push_back(alloc_id);
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_aging", first_fill);
+  env.run_frames(1);
+  target_watch_held   = 0;
+  target_watch_polls  = 0;
+  target_watch_oldest = 0;
+  target_fairness_run("surplus_aging", 64, weights, maxima, assured, 0, worst, lowest);
+  $display(
+      "FIGURE surplus_aging: weight-1 T-CONTs held with a deficit in %0d T-CONT maps, %0d polls, oldest report %0d frames, %0.2f quanta from the fair share at worst, lowest fill %0.3f%%",
+      target_watch_held, target_watch_polls, target_watch_oldest, worst, lowest);
+  env.check(target_watch_held > 0,
+            "surplus_aging: no weight-1 T-CONT was held below the minimum grant");
+  env.check(target_watch_polls > 0, "surplus_aging: no poll kept a held T-CONT's report fresh");
+  env.check(target_watch_oldest <= 2, $sformatf(
+            "surplus_aging: a held T-CONT's report aged to %0d frames", target_watch_oldest));
+
+  // Deficits of held T-CONTs, read back
+  for (int index = 0; index < 8 && read_back < 4; index++) begin
+    int held_alloc_id = -1;
+    env.wait_map_done();
+    foreach (target_watch[position]) begin
+      int alloc_id = target_watch[position];
+      if (held_alloc_id < 0 && env.model.deficit_of(
+              alloc_id
+          ) > 0 && env.model.granted_words(
+              alloc_id
+          ) == 0)
+        held_alloc_id = alloc_id;
+    end
+    if (held_alloc_id >= 0) begin
+      env.check_tcont(held_alloc_id);
+      read_back++;
+    end
+    env.run_frames(1);
+  end
+  env.check(read_back > 0, "surplus_aging: no held T-CONT's deficit was read back");
+  target_watch.delete();
+endtask
+
+// Overload under commits of weights and maxima and quiet windows every few frames. The first
+// map after each change is left out; the lowest fill of the others is the figure.
+task automatic test_overload_churn();
+  int count = env.cfg.num_tcont;
+  int levels[5] = '{10, 40, 150, 600, WordMax};
+  int weights[int];
+  int maxima[int];
+  int next_change = 4;
+  int changes = 0;
+  int measured = 0;
+  int previous_prefix = -1;
+  bit changed = 1;
+  real lowest = 100.0;
+  int lowest_frame = -1;
+  env.cfg.watchdog_cycles = (72 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(8, 16, 24, 32);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    weights[alloc_id] = $urandom_range(16, 1);
+    maxima[alloc_id]  = levels[$urandom_range(4, 0)];
+  end
+  surplus_provision(weights, maxima);
+  env.run_frames(8);
+
+  for (int frame = 0; frame < 72; frame++) begin
+    int  prefix;
+    real fill;
+    env.wait_map_done();
+    prefix = env.quiet_prefix((env.open_map.frame + 1) % 65536);
+    if (prefix != previous_prefix) changed = 1;
+    previous_prefix = prefix;
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "overload_churn: map of frame %0d did not end normally", env.open_map.frame));
+    end else if (changed) begin
+      changed = 0;
+    end else begin
+      fill = target_fill(env.open_map);
+      measured++;
+      if (fill < lowest) begin
+        lowest = fill;
+        lowest_frame = env.open_map.frame;
+      end
+    end
+
+    // A change of a random quarter of the T-CONTs, and now and then a quiet window
+    if (frame == next_change) begin
+      for (int index = 0; index < count / 4; index++) begin
+        int alloc_id = $urandom_range(count - 1, 0);
+        weights[alloc_id] = $urandom_range(16, 1);
+        maxima[alloc_id]  = levels[$urandom_range(4, 0)];
+        env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, maxima[alloc_id],
+                      weights[alloc_id]);
+      end
+      env.commit();
+      if ($urandom_range(1, 0)) env.quiet_port(2 + frame % 3, $urandom_range(8000, 40));
+      next_change = frame + $urandom_range(5, 3);
+      changes++;
+      env.run_frames(1);
+      changed = 1;
+      continue;
+    end
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE overload_churn: %0.3f%% lowest fill of %0d maps from the second after each of %0d changes (map of frame %0d)",
+      lowest, measured, changes, lowest_frame);
+  env.check(measured >= 32, $sformatf("overload_churn: only %0d maps were measured", measured));
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "overload_churn: fill %0.3f%% from the second map after a change, target %0.1f%%",
+            lowest,
+            TargetFillPercent
+            ));
+endtask
+
+task automatic run_surplus_test(string name, output bit matched);
+  matched = 1;
+  case (name)
+    "surplus_level": test_surplus_level();
+    "surplus_cut": test_surplus_cut();
+    "surplus_record": test_surplus_record();
+    "surplus_bursts": test_surplus_bursts();
+    "surplus_aging": test_surplus_aging();
+    "overload_churn": test_overload_churn();
+    default: matched = 0;
+  endcase
+endtask
