@@ -1,4 +1,10 @@
 // Surplus grant of one slot once its extras and the room are known
+//
+// The fit half runs in the first cycle of the charge step. It takes the candidate from the
+// allowance, tests the minimum grant on the T-CONT's record and checks whether a cut to the room
+// left after the extras would still pass it. The grant half, in the second cycle, picks the
+// outcome (held below the minimum grant, granted whole, or cut to what fits) and the deficit that
+// stays. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -8,88 +14,78 @@ module olv_sp_grant
     // verilator lint_on UNUSEDPARAM
 ) (
     // Clock and reset of the checks only
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  sp_offer_t                offer,
+    input logic clk,
+    input logic rst_n,
+
+    // Fit, first cycle
+    input  sp_offer_t offer,
+    input  room_t     room,
+    output sp_fit_t   fit,
+
+    // Grant, second cycle
+    input  sp_fit_t                  fit_q,
+    input  room_t                    room_q,
+    input  logic                     fits_q,
     input  logic      [DeficitW-1:0] deficit,
-    input  room_t                    room,
-    input  logic      [   WordW-1:0] min_grant,
-    output sp_grant_t                grant
+    output sp_grant_t                grant,
+
+    // The charge step takes the grant, for the checks only
+    input logic fire
 );
 
-  typedef struct packed {
-    logic [DeficitW-1:0] deficit;
-    logic                again;
-  } outcome_t;
+  localparam int unsigned FracShift = FracW;
 
-  // Deficit left and whether the slot stays in the rounds, for a grant of the given size
-  function automatic outcome_t outcome(
-      input logic [DeficitW-1:0] allowance, input logic [WordW-1:0] rem_demand,
-      input logic [WordW-1:0] rem_max, input logic [WordW-1:0] words);
-    logic exhausted;
-    exhausted = words == rem_demand || words == rem_max;
-    return
-    '{
-        deficit: exhausted ? '0 : allowance - DeficitW'(words),
-        again: rem_demand > words && rem_max > words
-    }
-    ;
-  endfunction
+  logic [   WordW-1:0] whole_words;
+  logic                take_all;
+  logic [   WordW-1:0] cut_words;
+  logic [   WordW-1:0] taken;
+  logic [DeficitW-1:0] left;
 
-  logic                 fits;
-  logic     [WordW-1:0] owed_cap;
-  logic                 room_below_cap;
-  logic                 cut_ok;
-  logic     [WordW-1:0] size;
-  outcome_t             whole;
-  outcome_t             by_room;
-  outcome_t             by_cap;
-  outcome_t             none;
-  outcome_t             chosen;
-
-  // Room check
-  assign fits = room.avail >= offer.want;
-
-  // A cut keeps at least one minimum grant owed, so the open turn that follows never has to
-  // serve less than the minimum grant. A cut grant is below the want and so below both
-  // remainders, which leaves only the minimum grant to compare.
-  assign owed_cap = (offer.want > min_grant) ? offer.want - min_grant : '0;
-  assign room_below_cap = room.avail < owed_cap;
-  assign cut_ok = room_below_cap ? (room.avail >= min_grant) : (owed_cap >= min_grant);
-
-  // The outcome of each size is worked out apart and the room only picks one, so that no carry
-  // chain waits for the room compare
-  assign whole   = outcome(offer.allowance, offer.rem_demand, offer.rem_max, offer.want);
-  assign by_room = outcome(offer.allowance, offer.rem_demand, offer.rem_max, room.avail);
-  assign by_cap  = outcome(offer.allowance, offer.rem_demand, offer.rem_max, owed_cap);
-  assign none    = outcome(offer.allowance, offer.rem_demand, offer.rem_max, '0);
+  // Candidate and minimum-grant test; a candidate equal to the lesser remainder takes the whole
+  // remaining demand or maximum
+  assign whole_words = offer.allowance[DeficitW-1:FracShift];
+  assign take_all = whole_words >= offer.rem_least;
 
   always_comb begin
-    size   = '0;
-    chosen = none;
-    if (room.room_ok) begin
-      if (fits) begin
-        size   = offer.want;
-        chosen = whole;
-      end else if (cut_ok) begin
-        size   = room_below_cap ? room.avail : owed_cap;
-        chosen = room_below_cap ? by_room : by_cap;
-      end
+    fit = '0;
+    if (offer.probe) begin
+      fit.want = offer.probe_words;
+    end else if (offer.eligible) begin
+      fit.want = take_all ? offer.rem_least : whole_words;
+      fit.exhausted = take_all;
+      fit.pass = (fit.want != '0) && (take_all || fit.want >= offer.need);
+      fit.cut_ok = room.room_ok && (room.avail >= offer.need) && (room.avail != '0);
     end
   end
+
+  // Held, whole or cut
+  assign cut_words = fit_q.cut_ok ? room_q.avail : '0;
+  assign taken = fits_q ? fit_q.want : cut_words;
+  assign left = offer.allowance - {taken, FracShift'(0)};
 
   always_comb begin
     grant = '0;
     if (offer.probe) begin
-      grant.alloc = room.room_ok && fits;
-      grant.data = (room.room_ok && fits) ? offer.want : '0;
+      grant.alloc = fits_q;
+      grant.data = fits_q ? fit_q.want : '0;
       grant.deficit = deficit;
     end else if (offer.eligible) begin
-      grant.alloc = size != '0;
-      grant.data = size;
-      grant.deficit = chosen.deficit;
-      grant.again = chosen.again;
-      grant.cut = !(room.room_ok && fits);
+      if (!fit_q.pass) begin
+        grant.held = 1'b1;
+        grant.deficit = offer.allowance;
+        grant.again = 1'b1;
+      end else if (fits_q) begin
+        grant.alloc = 1'b1;
+        grant.data = fit_q.want;
+        grant.deficit = fit_q.exhausted ? '0 : left;
+        grant.again = !fit_q.exhausted;
+      end else begin
+        grant.cut = 1'b1;
+        grant.alloc = fit_q.cut_ok;
+        grant.data = cut_words;
+        grant.deficit = left;
+        grant.again = 1'b1;
+      end
     end
   end
 
@@ -97,27 +93,50 @@ module olv_sp_grant
 `ifndef SYNTHESIS
   // The grant logic holds no state, so the checks are sampled on the parent's clock and held off
   // in reset. Immediate checks would fire at time 0 on a random start, before reset is applied.
+  // The fit registers hold the slot in the offer register only while the charge step is busy
+  // with it, so most checks look at the cycle that takes the grant.
   logic known;
-  assign known = !$isunknown({offer.eligible, offer.probe, grant.alloc});
+  assign known = !$isunknown({offer.eligible, offer.probe, grant.alloc, fire}) && fire;
 
   olv_sp_grant_exclusive_a :
-  assert property (@(posedge clk) disable iff (!rst_n) known |-> !(offer.eligible && offer.probe));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {offer.eligible, offer.probe}
+  ) |-> !(offer.eligible && offer.probe));
 
   olv_sp_grant_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible |-> grant.data == '0 || (room.room_ok && grant.data <= room.avail));
+    known && offer.eligible |-> grant.data == '0 || (room_q.room_ok && grant.data <= room_q.avail));
 
+  // A held candidate never allocates and keeps its whole allowance
+  olv_sp_grant_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && grant.held |-> !grant.alloc && grant.data == '0 && grant.deficit == offer.allowance);
+
+  // Every surplus grant passes the minimum-grant test on the record
   olv_sp_grant_minimum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible |-> !grant.cut || grant.data == '0 || grant.data >= min_grant);
+    known && offer.eligible && grant.alloc |-> grant.data >= offer.need
+        || grant.data == offer.rem_least);
 
   olv_sp_grant_want_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible |-> grant.data <= offer.want);
+    known && offer.eligible |-> grant.data <= fit_q.want && fit_q.want <= offer.rem_least);
 
   olv_sp_grant_whole_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible |-> grant.cut || grant.data == offer.want);
+    known && offer.eligible && !grant.cut && !grant.held |-> grant.data == fit_q.want);
+
+  // A cut leaves less than the minimum grant unused behind the extras
+  olv_sp_grant_cut_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && grant.cut |-> grant.data == room_q.avail || !room_q.room_ok
+        || room_q.avail < offer.need || room_q.avail == '0);
+
+  olv_sp_grant_deficit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible && !grant.held |-> grant.deficit ==
+        (grant.data == offer.rem_least ? '0
+            : offer.allowance - {grant.data, FracShift'(0)}));
 
   olv_sp_grant_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
