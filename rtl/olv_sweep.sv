@@ -2,10 +2,11 @@
 //
 // A sweep reads every slot's T-CONT entry in slot order, runs the demand update and the hint check
 // as the entry lands, then reads the entry of the slot's ONU and passes the slot to
-// olv_sweep_charge, which makes the grant, charges the room and links the burst lists. Write-backs
-// take priority over reads on each SRAM port and reads run ahead of them with several slots in
-// flight, so a sweep costs two SRAM cycles per slot. Any request that loses arbitration is simply
-// asked again.
+// olv_sweep_charge, which makes the grant, charges the room and links the burst lists, and then to
+// olv_sweep_sums, which gathers what the next surplus round is sized from. Write-backs take
+// priority over reads on each SRAM port and reads run ahead of them with several slots in flight,
+// so a sweep costs two SRAM cycles per slot. Any request that loses arbitration is simply asked
+// again.
 
 module olv_sweep
   import olv_pkg::*;
@@ -20,17 +21,20 @@ module olv_sweep
     input logic rst_n,
 
     // Sequence
-    input phase_e                phase,
-    input logic                  phase_start,
-    input logic                  abandon,
-    input logic                  round_start,
-    input logic                  finishing,
-    input logic                  probing,
-    input logic      [WordW-1:0] quantum,
-    input logic      [SlotW-1:0] first_slot,
-    input logic                  turn_open,
-    input pass_ctx_t             pass_ctx,
-    input sched_t                sched,
+    input phase_e                   phase,
+    input logic                     phase_start,
+    input logic                     abandon,
+    input logic                     round_start,
+    input logic                     finishing,
+    input logic                     probing,
+    input logic      [QuantumW-1:0] quantum,
+    input logic      [QuantumW-1:0] level,
+    input logic      [QuantumW-1:0] level_finish,
+    input logic      [   SlotW-1:0] first_slot,
+    input logic                     turn_open,
+    input logic                     unfinished,
+    input pass_ctx_t                pass_ctx,
+    input sched_t                   sched,
 
     // Room at the start of the map
     input logic [MaxProfiles-1:0][WordW-1:0] overhead,
@@ -66,16 +70,20 @@ module olv_sweep
     output logic [Config.num_onu-1:0] fixed_open_vec,
 
     // Results of each sweep
-    output logic                     done,
-    output logic    [     WordW-1:0] room,
-    output logic    [WeightSumW-1:0] weight_sum,
-    output logic    [     WordW-1:0] pending_extras,
-    output logic                     shortfall,
-    output logic                     resume_valid,
-    output logic    [     SlotW-1:0] resume_slot,
-    output logic                     resume_cut,
-    output logic                     round_stopped,
-    output events_t                  events
+    output logic                      done,
+    output logic    [      WordW-1:0] room,
+    output logic    [ WeightSumW-1:0] weight_sum,
+    output logic    [      WordW-1:0] pending_extras,
+    output logic    [DeficitSumW-1:0] deficit_sum,
+    output logic    [LevelWordsW-1:0] level_words,
+    output logic    [ WeightSumW-1:0] level_weight,
+    output logic    [      WordW-1:0] level_extras,
+    output logic                      shortfall,
+    output logic                      resume_valid,
+    output logic    [      SlotW-1:0] resume_slot,
+    output logic                      resume_cut,
+    output logic                      round_stopped,
+    output events_t                   events
 );
 
   localparam int unsigned NumSlots = Config.num_tcont;
@@ -99,18 +107,19 @@ module olv_sweep
   // A slot as it lands, after the demand update and the hint check; the record and the hint are
   // spent here, so only their outcome travels on
   typedef struct packed {
-    logic [SlotW-1:0] slot;
-    tc_conf_t         conf;
-    tc_state_t        state;
-    logic             rec_clear;
-    logic             drop_unprov;
-    logic             drop_not_report;
-    logic             drop_late;
-    logic             hint_valid;
-    logic             hint_match;
-    logic [WordW-1:0] hint_words;
-    logic             turn;
-    logic             passed;
+    logic [SlotW-1:0]    slot;
+    tc_conf_t            conf;
+    tc_state_t           state;
+    logic                rec_clear;
+    logic                drop_unprov;
+    logic                drop_not_report;
+    logic                drop_late;
+    logic                hint_valid;
+    logic                hint_match;
+    logic [WordW-1:0]    hint_words;
+    logic                turn;
+    logic                passed;
+    logic [DeficitW-1:0] weighted;
   } landed_t;
 
   typedef struct packed {
@@ -120,90 +129,103 @@ module olv_sweep
   } join_t;
 
   // Control
-  sweep_state_e                   sweep_state;
-  sweep_mode_e                    mode;
-  logic                           fixed_start;
-  logic                           assured_start;
-  logic                           start;
-  logic                           first_round;
-  logic                           round_finishing;
-  logic                           turn_pending;
-  logic          [     SlotW-1:0] finish_slot;
-  logic          [     WordW-1:0] round_quantum;
-  logic          [    CountW-1:0] issue_left;
-  logic          [     SlotW-1:0] read_slot;
-  logic          [     SlotW-1:0] return_slot;
-  logic                           stop;
-  logic                           round_over;
-  logic                           drained;
-  logic          [     WordW-1:0] room_init;
-  logic          [      TagW-1:0] map_tag;
-  logic                           stat_index;
-  logic          [           1:0] hint_index;
+  sweep_state_e                         sweep_state;
+  sweep_mode_e                          mode;
+  logic                                 fixed_start;
+  logic                                 assured_start;
+  logic                                 start;
+  logic                                 first_round;
+  logic                                 round_finishing;
+  logic                                 turn_pending;
+  logic          [           SlotW-1:0] finish_slot;
+  logic          [        QuantumW-1:0] round_quantum;
+  logic                                 land_finish;
+  logic          [        QuantumW-1:0] land_quantum;
+  logic          [WeightW+QuantumW-1:0] land_product;
+  logic          [          CountW-1:0] issue_left;
+  logic          [           SlotW-1:0] read_slot;
+  logic          [           SlotW-1:0] return_slot;
+  logic                                 stop;
+  logic                                 round_over;
+  logic                                 drained;
+  logic          [           WordW-1:0] room_init;
+  logic          [            TagW-1:0] map_tag;
+  logic                                 stat_index;
+  logic          [                 1:0] hint_index;
 
   // T-CONT port
-  logic                           read_want;
-  logic                           write_want;
-  logic                           read_fire;
-  logic                           write_fire;
-  logic          [JoinCountW-1:0] tc_outstanding;
-  logic          [JoinCountW-1:0] tc_outstanding_next;
-  logic          [JoinCountW-1:0] tc_discard;
-  logic                           tc_land;
-  landed_t                        land_in;
-  tc_state_t                      demand_state;
-  logic                           rec_clear;
-  logic                           drop_unprov;
-  logic                           drop_not_report;
-  logic                           drop_late;
-  hint_rec_t                      hint_in;
-  logic          [      OnuW-1:0] fetch_head;
-  logic                           fetch_empty;
-  logic                           fetch_bypass;
-  logic          [      OnuW-1:0] land_onu;
-  logic                           fetch_full;
-  logic          [JoinCountW-1:0] fetch_count;
+  logic                                 read_want;
+  logic                                 write_want;
+  logic                                 read_fire;
+  logic                                 write_fire;
+  logic          [      JoinCountW-1:0] tc_outstanding;
+  logic          [      JoinCountW-1:0] tc_outstanding_next;
+  logic          [      JoinCountW-1:0] tc_discard;
+  logic                                 tc_land;
+  landed_t                              land_in;
+  tc_state_t                            demand_state;
+  logic                                 rec_clear;
+  logic                                 drop_unprov;
+  logic                                 drop_not_report;
+  logic                                 drop_late;
+  hint_rec_t                            hint_in;
+  logic          [            OnuW-1:0] fetch_head;
+  logic                                 fetch_empty;
+  logic                                 fetch_bypass;
+  logic          [            OnuW-1:0] land_onu;
+  logic                                 fetch_full;
+  logic          [      JoinCountW-1:0] fetch_count;
 
   // ONU port
-  logic                           onu_read_want;
-  logic                           onu_write_want;
-  logic                           onu_read_fire;
-  logic                           onu_write_fire;
-  logic          [JoinCountW-1:0] onu_outstanding;
-  logic          [JoinCountW-1:0] onu_outstanding_next;
-  logic          [JoinCountW-1:0] onu_discard;
-  logic                           onu_land;
-  landed_t                        join_head;
-  logic                           join_empty;
-  logic                           join_full;
-  logic          [JoinCountW-1:0] join_count;
-  onu_response_t                  onu_in;
-  onu_response_t                  onu_head;
-  onu_response_t                  onu_join;
-  logic                           onu_ready;
-  logic                           onu_empty;
-  logic                           onu_full;
-  logic          [JoinCountW-1:0] onu_count;
-  logic                           join_pop;
+  logic                                 onu_read_want;
+  logic                                 onu_write_want;
+  logic                                 onu_read_fire;
+  logic                                 onu_write_fire;
+  logic          [      JoinCountW-1:0] onu_outstanding;
+  logic          [      JoinCountW-1:0] onu_outstanding_next;
+  logic          [      JoinCountW-1:0] onu_discard;
+  logic                                 onu_land;
+  landed_t                              join_head;
+  logic                                 join_empty;
+  logic                                 join_full;
+  logic          [      JoinCountW-1:0] join_count;
+  onu_response_t                        onu_in;
+  onu_response_t                        onu_head;
+  onu_response_t                        onu_join;
+  logic                                 onu_ready;
+  logic                                 onu_empty;
+  logic                                 onu_full;
+  logic          [      JoinCountW-1:0] onu_count;
+  logic                                 join_pop;
 
   // Join stage
-  join_t                          join_d;
-  logic                           join_valid;
-  logic          [   TcLanes-1:0] join_lanes;
-  events_t                        join_events;
-  logic                           charge_ready;
-  logic                           charge_busy;
+  join_t                                join_d;
+  logic                                 join_valid;
+  logic          [         TcLanes-1:0] join_lanes;
+  events_t                              join_events;
+  logic                                 charge_ready;
+  logic                                 charge_busy;
+  logic                                 round_cut;
+  logic                                 visit_valid;
+  logic          [            OnuW-1:0] visit_onu;
+  tc_conf_t                             visit_conf;
+  tc_state_t                            visit_state;
+  logic                                 visit_eligible;
+  logic                                 visit_again;
+  logic          [             WordW:0] visit_extras;
+  logic          [        DeficitW-1:0] visit_product;
+  logic                                 sums_busy;
 
   // Write-back
-  logic                           wr_valid;
-  logic          [     SlotW-1:0] wr_slot;
-  logic          [   TcLanes-1:0] wr_lanes;
-  tc_state_t                      wr_state;
-  logic                           link_valid;
-  logic          [      OnuW-1:0] link_onu;
-  onu_conf_t                      link_shadow;
-  onu_conf_t                      link_live;
-  onu_list_t                      link_list;
+  logic                                 wr_valid;
+  logic          [           SlotW-1:0] wr_slot;
+  logic          [         TcLanes-1:0] wr_lanes;
+  tc_state_t                            wr_state;
+  logic                                 link_valid;
+  logic          [            OnuW-1:0] link_onu;
+  onu_conf_t                            link_shadow;
+  onu_conf_t                            link_live;
+  onu_list_t                            link_list;
 
   // Sweep control
   assign fixed_start = phase_start && (phase == PhFixed) && !abandon;
@@ -233,7 +255,8 @@ module olv_sweep
         if (fixed_start) begin
           mode <= SweepFixed;
         end else if (assured_start) begin
-          mode <= SweepAssured;
+          mode          <= SweepAssured;
+          round_quantum <= level;
         end else begin
           mode            <= SweepSurplus;
           first_round     <= probing;
@@ -331,6 +354,26 @@ module olv_sweep
 
   assign hint_in = tc_rdata.hint[hint_index];
 
+  // Weighted quantum, which the surplus stage adds to the deficit. The assured sweep weighs the
+  // carried level instead, or the level after an unfinished round for the slots that round has
+  // still to visit, all but a slot whose open turn the round will serve alone. Which of the two
+  // the next slot takes is settled a cycle ahead, to keep the compare off the multiplier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_finish <= 1'b0;
+    end else if (start) begin
+      land_finish <= assured_start && unfinished && (first_slot == '0) && !turn_open;
+    end else if (tc_land) begin
+      land_finish <= (mode == SweepAssured) && unfinished &&
+          (return_slot + SlotW'(1) >= first_slot) &&
+          !(turn_open && (return_slot + SlotW'(1) == first_slot));
+    end
+  end
+
+  assign land_quantum = land_finish ? level_finish : round_quantum;
+  assign land_product = (WeightW + QuantumW)'(tc_rdata.live.weight) *
+      (WeightW + QuantumW)'(land_quantum);
+
   always_comb begin
     land_in = '0;
     land_in.slot = return_slot;
@@ -343,12 +386,12 @@ module olv_sweep
 
     // Every surplus sweep reads all slots from 0, so that the weight sum counts every slot. A
     // finishing round passes over the slots below the resume pointer and serves a slot cut at
-    // the pointer its deficit alone. A deficit below the minimum grant is left only by a commit
-    // that raised the minimum grant since the cut, and such a slot takes an ordinary turn instead.
+    // the pointer its deficit alone.
     land_in.passed = (mode == SweepSurplus) && round_finishing && (return_slot < finish_slot);
-    land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == finish_slot) &&
-        (tc_rdata.state.deficit != '0) &&
-        (tc_rdata.state.deficit >= DeficitW'(sched.min_grant));
+    land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == finish_slot);
+
+    land_in.weighted = (land_product >= (WeightW + QuantumW)'({DeficitW{1'b1}})) ? '1 :
+        land_product[DeficitW-1:0];
 
     if (mode == SweepFixed) begin
       land_in.state           = demand_state;
@@ -489,7 +532,6 @@ module olv_sweep
       .abandon       (abandon),
       .room_init     (room_init),
       .hint_lane     (hint_index),
-      .quantum       (round_quantum),
       .first_round   (first_round),
       .sched         (sched),
       .overhead      (overhead),
@@ -510,6 +552,7 @@ module olv_sweep
       .in_events     (join_events),
       .in_turn       (join_d.tc.turn),
       .in_passed     (join_d.tc.passed),
+      .in_weighted   (join_d.tc.weighted),
       .wr_valid      (wr_valid),
       .wr_done       (write_fire),
       .wr_slot       (wr_slot),
@@ -525,24 +568,59 @@ module olv_sweep
       .ploam_pending (ploam_pending),
       .ploam_charge  (ploam_charge),
       .ploam_fixed   (ploam_fixed),
+      .visit_valid   (visit_valid),
+      .visit_onu     (visit_onu),
+      .visit_conf    (visit_conf),
+      .visit_state   (visit_state),
+      .visit_eligible(visit_eligible),
+      .visit_again   (visit_again),
+      .visit_extras  (visit_extras),
+      .visit_product (visit_product),
       .open_vec      (open_vec),
       .fixed_open_vec(fixed_open_vec),
       .room          (room),
-      .weight_sum    (weight_sum),
-      .pending_extras(pending_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
       .resume_cut    (resume_cut),
       .round_stopped (round_stopped),
+      .round_cut     (round_cut),
       .events        (events),
       .round_over    (round_over),
       .busy          (charge_busy)
   );
 
+  // Sums for the next round
+  olv_sweep_sums #(
+      .Config(Config)
+  ) u_sums (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mode          (mode),
+      .start         (start),
+      .round_cut     (round_cut),
+      .min_grant     (sched.min_grant),
+      .visit_valid   (visit_valid),
+      .visit_onu     (visit_onu),
+      .visit_conf    (visit_conf),
+      .visit_state   (visit_state),
+      .visit_eligible(visit_eligible),
+      .visit_again   (visit_again),
+      .visit_extras  (visit_extras),
+      .visit_product (visit_product),
+      .open_vec      (open_vec),
+      .weight_sum    (weight_sum),
+      .pending_extras(pending_extras),
+      .deficit_sum   (deficit_sum),
+      .level_words   (level_words),
+      .level_weight  (level_weight),
+      .level_extras  (level_extras),
+      .busy          (sums_busy)
+  );
+
   // The sweep is done once its last write has been granted
   assign drained = ((issue_left == '0) || stop) && (tc_outstanding == '0) &&
-      (onu_outstanding == '0) && join_empty && onu_empty && !charge_busy &&
+      (onu_outstanding == '0) && join_empty && onu_empty && !charge_busy && !sums_busy &&
       !wr_valid && !link_valid;
 
   // Assertions

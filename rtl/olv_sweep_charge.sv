@@ -3,11 +3,11 @@
 // Slots arrive in slot order after the demand update. One register stage works out each slot's
 // offer for the running sweep (fixed, assured or surplus) and everything about its cost that
 // does not depend on the room. The charge step then takes the slot in that register over two
-// cycles: the first picks the extras from the burst-open bit and the PLOAMu query and compares
-// them with the room, the second applies the grant, charges the room and links the slot into its
-// ONU's burst list. A write-back stage behind them builds the new state lane and holds it, with
-// the list write, until olv_sweep has both granted. Once the state write is granted, the slot is
-// added to the weight sum and the pending extras of the next round.
+// cycles: the first picks the extras from the burst-open bit and the PLOAMu query and sets the
+// room after them against the offer, the second only chooses the grant, moves the room and links
+// the slot into its ONU's burst list. A write-back stage behind them builds the new state lane and
+// holds it, with the list write, until olv_sweep has both granted, and then hands the slot to the
+// sums of the sweep.
 
 module olv_sweep_charge
   import olv_pkg::*;
@@ -25,29 +25,29 @@ module olv_sweep_charge
     input logic                                     abandon,
     input logic        [      WordW-1:0]            room_init,
     input logic        [            1:0]            hint_lane,
-    input logic        [      WordW-1:0]            quantum,
     input logic                                     first_round,
     input sched_t                                   sched,
     input logic        [MaxProfiles-1:0][WordW-1:0] overhead,
 
     // Slots after the demand update
-    input  logic                    in_valid,
-    output logic                    in_ready,
-    input  logic      [  SlotW-1:0] in_slot,
-    input  logic      [   OnuW-1:0] in_onu,
-    input  logic                    in_eligible,
-    input  tc_conf_t                in_conf,
-    input  tc_state_t               in_state,
-    input  logic                    in_hint_valid,
-    input  logic                    in_hint_match,
-    input  logic      [  WordW-1:0] in_hint_words,
-    input  onu_conf_t               in_onu_shadow,
-    input  onu_conf_t               in_onu_live,
-    input  onu_list_t               in_list,
-    input  logic      [TcLanes-1:0] in_lanes,
-    input  events_t                 in_events,
-    input  logic                    in_turn,
-    input  logic                    in_passed,
+    input  logic                     in_valid,
+    output logic                     in_ready,
+    input  logic      [   SlotW-1:0] in_slot,
+    input  logic      [    OnuW-1:0] in_onu,
+    input  logic                     in_eligible,
+    input  tc_conf_t                 in_conf,
+    input  tc_state_t                in_state,
+    input  logic                     in_hint_valid,
+    input  logic                     in_hint_match,
+    input  logic      [   WordW-1:0] in_hint_words,
+    input  onu_conf_t                in_onu_shadow,
+    input  onu_conf_t                in_onu_live,
+    input  onu_list_t                in_list,
+    input  logic      [ TcLanes-1:0] in_lanes,
+    input  events_t                  in_events,
+    input  logic                     in_turn,
+    input  logic                     in_passed,
+    input  logic      [DeficitW-1:0] in_weighted,
 
     // Write-back
     output logic                    wr_valid,
@@ -68,17 +68,26 @@ module olv_sweep_charge
     output logic            ploam_charge,
     output logic            ploam_fixed,
 
+    // Visits handed to the sums
+    output logic                     visit_valid,
+    output logic      [    OnuW-1:0] visit_onu,
+    output tc_conf_t                 visit_conf,
+    output tc_state_t                visit_state,
+    output logic                     visit_eligible,
+    output logic                     visit_again,
+    output logic      [     WordW:0] visit_extras,
+    output logic      [DeficitW-1:0] visit_product,
+
     // Results
     output logic    [Config.num_onu-1:0] open_vec,
     output logic    [Config.num_onu-1:0] fixed_open_vec,
     output logic    [         WordW-1:0] room,
-    output logic    [    WeightSumW-1:0] weight_sum,
-    output logic    [         WordW-1:0] pending_extras,
     output logic                         shortfall,
     output logic                         resume_valid,
     output logic    [         SlotW-1:0] resume_slot,
     output logic                         resume_cut,
     output logic                         round_stopped,
+    output logic                         round_cut,
     output events_t                      events,
     output logic                         round_over,
     output logic                         busy
@@ -90,49 +99,56 @@ module olv_sweep_charge
   localparam int unsigned ExtrasW = WordW + 1;
 
   typedef struct packed {
-    logic [SlotW-1:0]   slot;
-    logic [OnuW-1:0]    onu;
-    tc_conf_t           conf;
-    tc_state_t          state;
-    onu_conf_t          onu_shadow;
-    onu_conf_t          onu_live;
-    onu_list_t          list;
-    logic               eligible;
-    logic               passed;
-    logic               first;
-    logic [ExtrasW-1:0] extras_open;
-    logic [ExtrasW-1:0] extras_closed;
-    logic [ExtrasW-1:0] extras_ploam;
-    logic [WordW-1:0]   words;
-    logic               request;
-    logic [TcLanes-1:0] lanes;
-    events_t            events;
+    logic [SlotW-1:0]    slot;
+    logic [OnuW-1:0]     onu;
+    tc_conf_t            conf;
+    tc_state_t           state;
+    onu_conf_t           onu_shadow;
+    onu_conf_t           onu_live;
+    onu_list_t           list;
+    logic                eligible;
+    logic                passed;
+    logic                first;
+    logic [ExtrasW-1:0]  extras_open;
+    logic [ExtrasW-1:0]  extras_closed;
+    logic [ExtrasW-1:0]  extras_ploam;
+    logic [WordW-1:0]    words;
+    logic                request;
+    logic [DeficitW-1:0] product;
+    logic [TcLanes-1:0]  lanes;
+    events_t             events;
   } offer_stage_t;
 
+  // The room after the extras is set against the offer here, so that the second cycle only
+  // chooses among precomputed results and the room loop holds no carry chain
   typedef struct packed {
     logic               open;
     logic               ploam;
     logic [ExtrasW-1:0] extras;
     room_t              room;
+    logic               fits;
+    logic [WordW-1:0]   rest;
+    sp_fit_t            fit;
     onu_list_t          list;
   } charge_stage_t;
 
   typedef struct packed {
-    logic [SlotW-1:0]   slot;
-    logic [OnuW-1:0]    onu;
-    tc_conf_t           conf;
-    tc_state_t          state;
-    logic               eligible;
-    logic               alloc;
-    logic [WordW-1:0]   data;
-    logic               link;
-    logic [SlotW-1:0]   next;
-    onu_conf_t          onu_shadow;
-    onu_conf_t          onu_live;
-    onu_list_t          list;
-    logic [TcLanes-1:0] lanes;
-    logic               again;
-    logic [ExtrasW-1:0] extras;
+    logic [SlotW-1:0]    slot;
+    logic [OnuW-1:0]     onu;
+    tc_conf_t            conf;
+    tc_state_t           state;
+    logic                eligible;
+    logic                alloc;
+    logic [WordW-1:0]    data;
+    logic                link;
+    logic [SlotW-1:0]    next;
+    onu_conf_t           onu_shadow;
+    onu_conf_t           onu_live;
+    onu_list_t           list;
+    logic [TcLanes-1:0]  lanes;
+    logic                again;
+    logic [ExtrasW-1:0]  extras;
+    logic [DeficitW-1:0] product;
   } post_stage_t;
 
   typedef struct packed {
@@ -147,9 +163,7 @@ module olv_sweep_charge
   logic                            offer_valid;
   logic                            offer_take;
   logic                            offer_skip;
-  logic                            round_cut;
   logic                            round_last;
-  logic          [ WeightSumW-1:0] weight_total;
   tc_state_t                       fixed_state;
   logic          [      WordW-1:0] fixed_words;
   logic                            fixed_request;
@@ -160,7 +174,6 @@ module olv_sweep_charge
   sp_offer_t                       stage_offer;
   sp_offer_t                       surplus_d;
   sp_offer_t                       surplus_q;
-  logic          [      WordW-1:0] stage_quantum;
   logic          [    ExtrasW-1:0] dbru_words;
   logic          [    ExtrasW-1:0] burst_words;
 
@@ -168,6 +181,8 @@ module olv_sweep_charge
   charge_stage_t                   charge_d;
   charge_stage_t                   charge_q;
   logic                            charge_valid;
+  sp_fit_t                         surplus_fit;
+  logic          [      WordW-1:0] charge_want;
   logic                            fire;
   logic                            fixed_alloc;
   logic                            fixed_shortfall;
@@ -189,22 +204,6 @@ module olv_sweep_charge
   logic                            post_valid;
   logic                            post_link;
   logic                            post_free;
-
-  // Weight sum, one cycle behind the write-back
-  logic                            weight_valid;
-  logic                            weight_assured;
-  logic                            weight_eligible;
-  logic                            weight_again;
-  tc_conf_t                        weight_conf;
-  tc_state_t                       weight_state;
-  logic                            weight_join;
-
-  // Pending extras, gathered next to the weight sum
-  logic          [       OnuW-1:0] weight_onu;
-  logic          [    ExtrasW-1:0] weight_extras;
-  logic          [    NumOnus-1:0] counted;
-  logic          [    ExtrasW-1:0] pending_step;
-  logic          [      WordW-1:0] pending_total;
 
   function automatic logic [OnuIndexW-1:0] onu_index(input logic [OnuW-1:0] onu);
     return onu[OnuIndexW-1:0];
@@ -252,9 +251,6 @@ module olv_sweep_charge
       .shortfall (assured_shortfall)
   );
 
-  // An open turn is served the deficit alone, which a quantum of 0 gives
-  assign stage_quantum = in_turn ? '0 : quantum;
-
   olv_sp_stage #(
       .Config(Config)
   ) u_stage (
@@ -263,7 +259,8 @@ module olv_sweep_charge
       .conf       (in_conf),
       .eligible   (in_eligible),
       .state      (in_state),
-      .quantum    (stage_quantum),
+      .weighted   (in_weighted),
+      .turn       (in_turn),
       .first_round(first_round),
       .sched      (sched),
       .offer      (stage_offer)
@@ -283,6 +280,7 @@ module olv_sweep_charge
     offer_d.list       = in_list;
     offer_d.eligible   = in_eligible;
     offer_d.passed     = in_passed;
+    offer_d.product    = in_weighted;
     offer_d.lanes      = in_lanes;
     offer_d.events     = in_events;
     case (mode)
@@ -350,8 +348,26 @@ module olv_sweep_charge
     end
   end
 
-  // Charge step, first cycle: extras against the room
+  // Charge step, first cycle: extras and offer against the room
   assign ploam_onu = offer_q.onu;
+
+  olv_sp_grant #(
+      .Config(Config)
+  ) u_grant (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .offer  (surplus_q),
+      .room   (charge_d.room),
+      .fit    (surplus_fit),
+      .fit_q  (charge_q.fit),
+      .room_q (charge_q.room),
+      .fits_q (charge_q.fits),
+      .deficit(offer_q.state.deficit),
+      .grant  (surplus_grant),
+      .fire   (fire)
+  );
+
+  assign charge_want = (mode == SweepSurplus) ? surplus_fit.want : offer_q.words;
 
   always_comb begin
     charge_d       = '0;
@@ -366,6 +382,9 @@ module olv_sweep_charge
     end
     charge_d.room.room_ok = (ExtrasW'(room) >= charge_d.extras);
     charge_d.room.avail = charge_d.room.room_ok ? room - charge_d.extras[WordW-1:0] : '0;
+    charge_d.fits = charge_d.room.room_ok && (charge_d.room.avail >= charge_want);
+    charge_d.rest = charge_d.room.avail - charge_want;
+    charge_d.fit = surplus_fit;
 
     // Heads still on their way to the SRAM, newest last
     charge_d.list = offer_q.list;
@@ -395,18 +414,6 @@ module olv_sweep_charge
   end
 
   // Charge step, second cycle: grant, room and list
-  olv_sp_grant #(
-      .Config(Config)
-  ) u_grant (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .offer    (surplus_q),
-      .deficit  (offer_q.state.deficit),
-      .room     (charge_q.room),
-      .min_grant(sched.min_grant),
-      .grant    (surplus_grant)
-  );
-
   always_comb begin
     case (mode)
       SweepFixed: begin
@@ -457,6 +464,7 @@ module olv_sweep_charge
     post_d.lanes      = offer_q.lanes | (TcLanes'(1) << LaneState);
     post_d.again      = surplus_grant.again;
     post_d.extras     = charge_q.extras;
+    post_d.product    = offer_q.product;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
     end
@@ -524,7 +532,17 @@ module olv_sweep_charge
   assign ploam_charge = fire && link && charge_q.ploam;
   assign ploam_fixed = (mode == SweepFixed);
 
-  // Room, burst bits and shortfall
+  // A written slot goes on to the sums of the assured sweep and the rounds
+  assign visit_valid = wr_done && !abandon && (mode != SweepFixed);
+  assign visit_onu = post_q.onu;
+  assign visit_conf = post_q.conf;
+  assign visit_state = state_new;
+  assign visit_eligible = post_q.eligible;
+  assign visit_again = post_q.again;
+  assign visit_extras = post_q.extras;
+  assign visit_product = post_q.product;
+
+  // Room, burst bits and shortfall. Every allocation that does not fit whole takes the room to 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room           <= '0;
@@ -538,7 +556,7 @@ module olv_sweep_charge
       shortfall      <= 1'b0;
     end else if (fire) begin
       if (alloc) begin
-        room <= charge_q.room.avail - data;
+        room <= charge_q.fits ? charge_q.rest : '0;
       end
       if (link) begin
         open_vec[onu_index(offer_q.onu)] <= 1'b1;
@@ -590,41 +608,6 @@ module olv_sweep_charge
     end
   end
 
-  // Weight sum
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      weight_valid <= 1'b0;
-    end else begin
-      weight_valid <= wr_done && !abandon && (mode != SweepFixed);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_done) begin
-      weight_assured  <= (mode == SweepAssured);
-      weight_eligible <= post_q.eligible;
-      weight_again    <= post_q.again;
-      weight_conf     <= post_q.conf;
-      weight_state    <= state_new;
-      weight_onu      <= post_q.onu;
-      weight_extras   <= post_q.extras;
-    end
-  end
-
-  assign weight_join = weight_assured ? (weight_eligible && surplus_eligible(
-      weight_conf, weight_state
-  )) : weight_again;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      weight_total <= '0;
-    end else if (start) begin
-      weight_total <= '0;
-    end else if (weight_valid && weight_join) begin
-      weight_total <= weight_total + WeightSumW'(weight_conf.weight);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_cut <= 1'b0;
@@ -649,37 +632,7 @@ module olv_sweep_charge
 
   assign round_stopped = round_cut || !round_last;
 
-  // A cut round reports no weight, so that no further round runs
-  assign weight_sum = round_cut ? '0 : weight_total;
-
-  // Pending extras. A joining slot with no allocation still owes the extras its charge step saw,
-  // less the burst overhead when an earlier slot of its ONU has already counted it. The flag is
-  // looked up and set in this stage, which holds one slot at a time, so a slot of the same ONU
-  // right behind always sees it.
-  always_comb begin
-    pending_step = '0;
-    if (!weight_state.alloc) begin
-      pending_step = counted[onu_index(weight_onu)] ? ExtrasW'(weight_conf.src == SrcReport) :
-          weight_extras;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counted       <= '0;
-      pending_total <= '0;
-    end else if (start) begin
-      counted       <= '0;
-      pending_total <= '0;
-    end else if (weight_valid && weight_join) begin
-      counted[onu_index(weight_onu)] <= 1'b1;
-      pending_total <= sat_word(32'(pending_total) + 32'(pending_step));
-    end
-  end
-
-  assign pending_extras = pending_total;
-
-  assign busy = offer_valid || charge_valid || post_valid || post_link || weight_valid;
+  assign busy = offer_valid || charge_valid || post_valid || post_link;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -689,23 +642,20 @@ module olv_sweep_charge
   logic [           ExtrasW:0]            cost;
   logic                                   open_now;
   logic [           SlotW-1:0]            onu_last_link;
-  logic                                   weight_open;
-  logic [           WordW-1:0]            pending_before;
+  logic [           ExtrasW:0]            cut_bound;
 
   assign cost = (ExtrasW + 1)'(charge_q.extras) + (ExtrasW + 1)'(data);
   assign open_now = open_vec[onu_index(offer_q.onu)];
   assign onu_last_link = last_link[onu_index(offer_q.onu)];
-  assign weight_open = open_vec[onu_index(weight_onu)];
+  assign cut_bound = (ExtrasW + 1)'(charge_q.extras) + (ExtrasW + 1)'(sched.min_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      linked         <= '0;
-      last_link      <= '0;
-      open_before    <= '0;
-      pending_before <= '0;
+      linked      <= '0;
+      last_link   <= '0;
+      open_before <= '0;
     end else begin
       open_before <= open_vec;
-      pending_before <= pending_total;
       if (fixed_start) begin
         linked <= '0;
       end else if (fire && link) begin
@@ -723,8 +673,29 @@ module olv_sweep_charge
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && alloc |-> data <= charge_q.room.avail);
 
+  olv_sweep_charge_room_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && alloc |=> (ExtrasW + 1)'(room) == (ExtrasW + 1)'($past(
+      room
+  )) - $past(
+      cost
+  ));
+
   olv_sweep_charge_room_falls_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(fixed_start) |-> room <= $past(room));
+
+  // A cut leaves less than the minimum grant unused behind the extras, and a held slot
+  // allocates nothing
+  olv_sweep_charge_cut_left_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mode == SweepSurplus && surplus_grant.cut |=> (ExtrasW + 1)'(room) <= $past(
+      cut_bound
+  ));
+
+  olv_sweep_charge_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mode == SweepSurplus && surplus_grant.held |-> !alloc && !link
+          && post_d.state.deficit == surplus_q.allowance);
 
   olv_sweep_charge_open_in_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n) (open_vec & ~open_before) != '0 |-> $past(
@@ -777,14 +748,6 @@ module olv_sweep_charge
       (post_valid && !wr_done || post_link && !link_done) && !abandon |=> $stable(
       post_q
   ));
-
-  // An allocated slot has opened its burst, so it owes no extras
-  olv_sweep_charge_alloc_open_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      weight_valid && weight_state.alloc |-> weight_open);
-
-  olv_sweep_charge_extras_rise_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !start |=> pending_total >= pending_before);
 
   olv_sweep_charge_done_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
