@@ -313,8 +313,6 @@ package olv_pkg;
     logic                pass;
     logic                exhausted;
     logic                cut_ok;
-    logic [DeficitW-1:0] deficit_whole;
-    logic [DeficitW-1:0] deficit_cut;
   } sp_fit_t;
 
   // Surplus grant after room is applied
