@@ -34,7 +34,6 @@ module olv_rs_buf
 
   // One descriptor per 16 buffered words, since the solver takes one codeword per 16 cycles
   localparam int unsigned EntryDepth = (Depth / 16 > 8) ? Depth / 16 : 8;
-  localparam int unsigned EntryAddrW = $clog2(EntryDepth);
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
 
   // Two reads in flight and one beat on its way out keep the full rate
@@ -75,9 +74,8 @@ module olv_rs_buf
   logic   [      WordW-1:0] rdata;
 
   // Descriptor FIFO
-  entry_t                   entries       [EntryDepth];
-  logic   [ EntryAddrW-1:0] entry_head;
-  logic   [ EntryAddrW-1:0] entry_tail;
+  logic                     entry_valid;
+  logic                     entry_full;
   logic   [EntryCountW-1:0] entry_count;
   entry_t                   head_entry;
   logic                     entry_pop;
@@ -111,7 +109,7 @@ module olv_rs_buf
   data_t                    s2_beat;
   logic   [      WordW-1:0] s2_pattern;
   data_t                    push_beat;
-  data_t                    out_beats     [  OutDepth];
+  data_t                    out_beats     [OutDepth];
   logic   [   OutAddrW-1:0] out_head;
   logic   [   OutAddrW-1:0] out_tail;
   logic   [  OutCountW-1:0] out_count;
@@ -206,33 +204,24 @@ module olv_rs_buf
   );
 
   // Descriptor FIFO
-  always_ff @(posedge clk) begin
-    if (push) begin
-      entries[entry_tail] <= push_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_head  <= '0;
-      entry_tail  <= '0;
-      entry_count <= '0;
-    end else begin
-      if (push) begin
-        entry_tail <= (32'(entry_tail) == EntryDepth - 1) ? '0 : entry_tail + EntryAddrW'(1);
-      end
-      if (entry_pop) begin
-        entry_head <= (32'(entry_head) == EntryDepth - 1) ? '0 : entry_head + EntryAddrW'(1);
-      end
-      entry_count <= entry_count + EntryCountW'(push) - EntryCountW'(entry_pop);
-    end
-  end
-
-  assign head_entry = entries[entry_head];
+  olv_usrx_fifo #(
+      .Depth  (EntryDepth),
+      .entry_t(entry_t)
+  ) u_entry_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (push),
+      .entry_in(push_entry),
+      .pop     (entry_pop),
+      .valid   (entry_valid),
+      .head    (head_entry),
+      .full    (entry_full),
+      .count   (entry_count)
+  );
 
   // Current codeword or segment. With the FIFO empty, the reader follows a FEC-off segment that
   // is still being written, one word behind the writes so that the last word is known as such.
-  assign src_closed = entry_count != '0;
+  assign src_closed = entry_valid;
   assign src_valid = src_closed || (open_valid && !open_fec);
   assign src_fec = src_closed && head_entry.fec;
   assign src_first = src_closed ? head_entry.first : open_first;
@@ -354,15 +343,24 @@ module olv_rs_buf
   assign data_valid = out_count != '0;
   assign data_out   = out_beats[out_head];
 
-  // High-water mark for the testbench
+  // High-water marks for the testbench
 `ifndef SYNTHESIS
-  logic [OccW-1:0] occupancy_high;
+  logic [       OccW-1:0] occupancy_high;
+  logic [EntryCountW-1:0] entry_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_high <= '0;
     end else if (occupancy > occupancy_high) begin
       occupancy_high <= occupancy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_high <= '0;
+    end else if (entry_count > entry_high) begin
+      entry_high <= entry_count;
     end
   end
 `endif
@@ -376,8 +374,7 @@ module olv_rs_buf
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy) <= Depth);
 
   olv_rs_buf_entry_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   push |-> 32'(entry_count) < EntryDepth || entry_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) push && entry_full |-> entry_pop);
 
   olv_rs_buf_out_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/olv_rst_sync.sv
 rtl/olv_ram_sp.sv
 rtl/olv_ram_1r1w.sv
+rtl/usrx/olv_usrx_fifo.sv
 rtl/usrx/olv_bch_hec.sv
 rtl/usrx/olv_usrx_burst.sv
 rtl/usrx/olv_rs_syn.sv

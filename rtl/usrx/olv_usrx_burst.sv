@@ -40,11 +40,9 @@ module olv_usrx_burst
   localparam int unsigned BurstDepth = Config.burst_depth;
   localparam int unsigned TokenDepth = Config.token_depth;
 
-  localparam int unsigned DescPtrW = (DescDepth > 1) ? $clog2(DescDepth) : 1;
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
   localparam int unsigned BurstPtrW = (BurstDepth > 1) ? $clog2(BurstDepth) : 1;
   localparam int unsigned BurstCountW = $clog2(BurstDepth + 1);
-  localparam int unsigned TokenPtrW = (TokenDepth > 1) ? $clog2(TokenDepth) : 1;
   localparam int unsigned TokenCountW = $clog2(TokenDepth + 1);
 
   // A burst can hold at most every descriptor of the FIFO
@@ -82,43 +80,31 @@ module olv_usrx_burst
   endfunction
 
   // Descriptor FIFO
-  desc_t                   desc_store  [DescDepth];
-  logic  [   DescPtrW-1:0] desc_read;
-  logic  [   DescPtrW-1:0] desc_write;
-  logic  [ DescCountW-1:0] desc_count;
-  logic                    desc_push;
-  logic                    desc_pop;
-  logic  [BurstCountW-1:0] burst_count;
+  logic [ DescCountW-1:0] desc_count;
+  logic                   desc_full;
+  logic                   desc_push;
+  logic                   desc_pop;
+  logic [BurstCountW-1:0] burst_count;
 
   // The reset here is the synchronized one, so it gates the ready like any other signal
-  assign desc_ready  = rst_n && (desc_count != DescCountW'(DescDepth))
-                       && (burst_count != BurstCountW'(BurstDepth));
-  assign desc_push = desc_valid && desc_ready;
-  assign alloc_valid = (desc_count != '0);
-  assign alloc_out = desc_store[desc_read];
-  assign desc_pop = alloc_valid && alloc_ready;
+  assign desc_ready = rst_n && !desc_full && (burst_count != BurstCountW'(BurstDepth));
+  assign desc_push  = desc_valid && desc_ready;
+  assign desc_pop   = alloc_valid && alloc_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_read  <= '0;
-      desc_write <= '0;
-      desc_count <= '0;
-    end else begin
-      if (desc_push) begin
-        desc_write <= (32'(desc_write) == DescDepth - 1) ? '0 : desc_write + DescPtrW'(1);
-      end
-      if (desc_pop) begin
-        desc_read <= (32'(desc_read) == DescDepth - 1) ? '0 : desc_read + DescPtrW'(1);
-      end
-      desc_count <= desc_count + DescCountW'(desc_push) - DescCountW'(desc_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_push) begin
-      desc_store[desc_write] <= desc_in;
-    end
-  end
+  olv_usrx_fifo #(
+      .Depth  (DescDepth),
+      .entry_t(desc_t)
+  ) u_desc_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (desc_push),
+      .entry_in(desc_in),
+      .pop     (desc_pop),
+      .valid   (alloc_valid),
+      .head    (alloc_out),
+      .full    (desc_full),
+      .count   (desc_count)
+  );
 
   // Burst being described
   logic                   burst_open;
@@ -304,11 +290,9 @@ module olv_usrx_burst
   // An undescribed event that retires nothing leaves no token, so every token owns at least one
   // descriptor still held. A token FIFO as deep as the descriptor FIFO then never overflows, however
   // often the PHY reports bursts we have no descriptors for.
-  token_t                   token_store [TokenDepth];
   token_t                   token_new;
-  logic   [  TokenPtrW-1:0] token_read;
-  logic   [  TokenPtrW-1:0] token_write;
   logic   [TokenCountW-1:0] token_count;
+  logic                     token_full;
   logic                     token_push;
   logic                     token_pop;
 
@@ -326,32 +310,23 @@ module olv_usrx_burst
     token_new.start_time = match_time;
   end
 
-  assign token_push  = match_event && (matched || (missed != '0));
-  assign token_valid = (token_count != '0);
-  assign token_out   = token_store[token_read];
-  assign token_pop   = token_valid && token_ready;
+  assign token_push = match_event && (matched || (missed != '0));
+  assign token_pop  = token_valid && token_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      token_read  <= '0;
-      token_write <= '0;
-      token_count <= '0;
-    end else begin
-      if (token_push) begin
-        token_write <= (32'(token_write) == TokenDepth - 1) ? '0 : token_write + TokenPtrW'(1);
-      end
-      if (token_pop) begin
-        token_read <= (32'(token_read) == TokenDepth - 1) ? '0 : token_read + TokenPtrW'(1);
-      end
-      token_count <= token_count + TokenCountW'(token_push) - TokenCountW'(token_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (token_push) begin
-      token_store[token_write] <= token_new;
-    end
-  end
+  olv_usrx_fifo #(
+      .Depth  (TokenDepth),
+      .entry_t(token_t)
+  ) u_token_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (token_push),
+      .entry_in(token_new),
+      .pop     (token_pop),
+      .valid   (token_valid),
+      .head    (token_out),
+      .full    (token_full),
+      .count   (token_count)
+  );
 
   // Segment stage
   logic             segment_word;
@@ -534,8 +509,7 @@ module olv_usrx_burst
                    burst_count != '0 |-> waiting[0].end_index != retired_index);
 
   olv_usrx_burst_token_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(token_push && token_count == TokenCountW'(TokenDepth)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(token_push && token_full));
 
   // Holds while the parser pops descriptors only for tokens it has taken
   olv_usrx_burst_token_held_a :
