@@ -29,9 +29,10 @@ Units
      - allocation-status intake (blind writes), and ``olv_rpt_demand``, the demand update used
        by the fixed sweep
    * - ``olv_sweep``
-     - the sweep engine: slot sequencing, T-CONT and ONU fetch, room and charging, burst
-       opening, list linking and write-back, with the fixed and assured steps ``olv_gp_fixed``
-       and ``olv_gp_assured``
+     - the sweep engine: slot sequencing, T-CONT and ONU fetch, and ``olv_sweep_charge`` (room
+       and charging, burst opening, list linking and write-back, with the fixed and assured steps
+       ``olv_gp_fixed`` and ``olv_gp_assured``), and ``olv_sweep_sums``, which gathers the sums
+       that size the next surplus round
    * - ``olv_sp``
      - surplus round control, the quantum divider ``olv_sp_div``, and the per-slot DRR steps
        ``olv_sp_stage`` and ``olv_sp_grant`` that the sweep engine calls
@@ -138,12 +139,74 @@ slots in flight. Everything that does not depend on the room is computed in the 
 the read and the charging step: the demand update, the credit sums, the hint, the DRR allowance.
 The charging step is sequential in slot order. It computes the extras of the slot (DBRu word,
 burst overhead, PLOAMu words), checks the room, makes the allocation, links the T-CONT at the
-head of its ONU's list and updates the room, the open vector and the weight sum for the next
-round. Slots on the same ONU often follow each other, so the ONU head written by one slot is
-bypassed to the next slot still in flight.
+head of its ONU's list and updates the room and the open vector. Slots on the same ONU often
+follow each other, so the ONU head written by one slot is bypassed to the next slot still in
+flight.
 
 A T-CONT's list pointer is written with the same state-lane write, and the first T-CONT of an
 ONU in a map points at itself to mark the tail.
+
+The charging step takes two cycles per slot, which the SRAM port allows anyway. In the first we
+pick the extras from the open bit, subtract them from the room, and set what is left against the
+slot's candidate: whether it fits, the room that would be left, and for a surplus slot whether a
+cut to the room would still pass the minimum grant. The second cycle only chooses among these, so
+the room loop holds a multiplexer and no carry chain. The room after an allocation is either the
+precomputed rest or 0, because an allocation that does not fit whole (an assured grant cut to the
+room, or a surplus cut) always takes all that is left.
+
+For a surplus slot the weight is multiplied by the quantum as its T-CONT entry lands, and the
+24-bit product travels with the slot, so the multiplier and the deficit add sit in different
+cycles. The candidate is the whole-word part of the allowance, capped by the lesser of the
+remaining demand and maximum. It passes the minimum-grant test when it is above 0 and either
+takes that whole remainder or brings the record to G. We compare it with the words the record
+still lacks (G less the data words so far), so no adder sits behind the candidate. A slot whose
+candidate fails is held: nothing is granted and the allowance stays in the deficit. For example,
+with G = 16, a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.86
+words), is held for two rounds and granted 17 words in the third, keeping a deficit of 148.
+
+Sums for the next round
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``olv_sweep_sums`` sees every slot once its state write has been granted. In its first stage it
+works out whether the slot stays open for surplus and its candidate at the next quantum, from the
+allowance of the deficit as written plus the weighted quantum the slot carried. In the assured
+sweep that quantum is the carried level L, or level_finish for a slot that an unfinished round
+has still to visit (except the slot whose open turn that round will serve with its deficit alone),
+and the candidate is c_L. The sweep engine settles which of the two applies one slot ahead, while
+the previous entry lands. After a round the quantum is the one just used. The second stage adds
+the slot to the sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Slots counted
+     - Sweeps
+   * - W, weight sum
+     - every slot open after its visit
+     - assured and rounds
+   * - E, pending extras
+     - every open slot in the assured sweep, and the open slots whose candidate passes after a
+       round
+     - assured and rounds
+   * - S, deficit sum
+     - every open slot
+     - assured
+   * - F, words at level L
+     - open slots whose c_L passes, adding c_L
+     - assured
+   * - W_L, weight left short at L
+     - open slots with c_L below both remainders
+     - assured
+   * - E_L, extras at level L
+     - open slots whose c_L passes
+     - assured
+
+A slot that already has an allocation owes no extras. For the others E and E_L take a DBRu word
+for a report-sourced T-CONT and, while the ONU's burst is not open, its overhead and PLOAMu words
+once per ONU. A flag vector per sum, cleared at every sweep start, marks the ONUs counted. The
+sums that a sweep does not gather stay at 0, and all of them hold from the end of the sweep until
+the next one starts.
 
 Surplus rounds
 --------------
