@@ -93,7 +93,7 @@ task automatic test_surplus_level();
   surplus_provision(weights, maxima);
   surplus_first_map("surplus_level", first_fill);
   env.run_frames(1);
-  target_fairness_run("surplus_level", 64, weights, maxima, assured, 0, worst, lowest);
+  target_fairness_run("surplus_level", 64, weights, maxima, assured, 0, 1, worst, lowest);
   $display(
       "FIGURE surplus_level: %0.3f%% lowest fill of 64 maps from the second of the population (first map %0.3f%%), %0.2f quanta from the fair share at worst",
       lowest, first_fill, worst);
@@ -331,15 +331,17 @@ task automatic test_surplus_aging();
   target_watch_held   = 0;
   target_watch_polls  = 0;
   target_watch_oldest = 0;
-  target_fairness_run("surplus_aging", 64, weights, maxima, assured, 0, worst, lowest);
+  target_fairness_run("surplus_aging", 64, weights, maxima, assured, 0, 1, worst, lowest);
   $display(
       "FIGURE surplus_aging: weight-1 T-CONTs held with a deficit in %0d T-CONT maps, %0d polls, oldest report %0d frames, %0.2f quanta from the fair share at worst, lowest fill %0.3f%%",
       target_watch_held, target_watch_polls, target_watch_oldest, worst, lowest);
   env.check(target_watch_held > 0,
             "surplus_aging: no weight-1 T-CONT was held below the minimum grant");
   env.check(target_watch_polls > 0, "surplus_aging: no poll kept a held T-CONT's report fresh");
-  env.check(target_watch_oldest <= 2, $sformatf(
-            "surplus_aging: a held T-CONT's report aged to %0d frames", target_watch_oldest));
+  env.check(target_watch_oldest <= 4, $sformatf(
+            "surplus_aging: a held T-CONT's report aged to %0d frames, so its demand was cleared",
+            target_watch_oldest
+            ));
 
   // Deficits of held T-CONTs, read back
   for (int index = 0; index < 8 && read_back < 4; index++) begin

@@ -231,10 +231,11 @@ endfunction
 // words, with caps of min(demand, maximum) less the assured words. One quantum of a T-CONT is
 // the larger of its weight times the largest round quantum and the minimum grant. QUANTUM shows
 // the first fresh round's quantum only, so the largest one of each map comes from the model's
-// rounds. With `quiet` set, quiet windows shorten some of the maps. The lowest fill of the maps
-// is returned as well.
+// rounds. With `quiet` set, quiet windows shorten some of the maps. With `backlogged` set every
+// T-CONT is known to be backlogged, so its cap is its maximum whatever demand the block holds for
+// it. The lowest fill of the maps is returned as well.
 task automatic target_fairness_run(string figure, int frames, int weights[int], int maxima[int],
-                                   int assured[int], bit quiet, output real worst,
+                                   int assured[int], bit quiet, bit backlogged, output real worst,
                                    output real lowest_fill);
   int count = env.cfg.num_tcont;
   longint measured[int];
@@ -282,7 +283,7 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
     room = target_available(env.open_map);
     target_data_of(env.open_map, data);
     for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
-      int demand = env.model.demand_for_invariant(alloc_id);
+      int demand = backlogged ? maxima[alloc_id] : env.model.demand_for_invariant(alloc_id);
       int cap = (demand < maxima[alloc_id]) ? demand : maxima[alloc_id];
       cap -= assured[alloc_id];
       caps[alloc_id] = (cap > 0) ? cap : 0;
@@ -334,7 +335,7 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
                                int assured[int], bit quiet);
   real worst;
   real lowest_fill;
-  target_fairness_run(figure, frames, weights, maxima, assured, quiet, worst, lowest_fill);
+  target_fairness_run(figure, frames, weights, maxima, assured, quiet, 0, worst, lowest_fill);
 endtask
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
