@@ -140,6 +140,7 @@ module olv_sweep
   logic          [           SlotW-1:0] finish_slot;
   logic          [        QuantumW-1:0] round_quantum;
   logic                                 land_finish;
+  logic                                 land_saturated;
   logic          [        QuantumW-1:0] land_quantum;
   logic          [WeightW+QuantumW-1:0] land_product;
   logic          [          CountW-1:0] issue_left;
@@ -371,6 +372,7 @@ module olv_sweep
   end
 
   assign land_quantum = land_finish ? level_finish : round_quantum;
+  assign land_saturated = |land_product[WeightW+QuantumW-1:DeficitW];
   assign land_product = (WeightW + QuantumW)'(tc_rdata.live.weight) *
       (WeightW + QuantumW)'(land_quantum);
 
@@ -390,8 +392,7 @@ module olv_sweep
     land_in.passed = (mode == SweepSurplus) && round_finishing && (return_slot < finish_slot);
     land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == finish_slot);
 
-    land_in.weighted = (land_product >= (WeightW + QuantumW)'({DeficitW{1'b1}})) ? '1 :
-        land_product[DeficitW-1:0];
+    land_in.weighted = land_saturated ? '1 : land_product[DeficitW-1:0];
 
     if (mode == SweepFixed) begin
       land_in.state           = demand_state;
