@@ -112,7 +112,7 @@ module olv_rs_kes
   always_comb begin
     state_d     = state_q;
     run_count_d = run_count_q;
-    unique case (state_q)
+    case (state_q)
       ArrayRun: begin
         run_count_d = run_count_q + RunCountW'(1);
         if (run_count_q == RunCountW'(RunCycles - 1)) begin
@@ -124,7 +124,9 @@ module olv_rs_kes
           state_d = ArrayIdle;
         end
       end
-      ArrayIdle: ;
+      // Idle. A plain case with a default, because a unique case reports the unknown state
+      // ahead of the first reset edge; olv_kes_state_a checks that the state is legal.
+      default: ;
     endcase
 
     if (start) begin
@@ -239,6 +241,10 @@ module olv_rs_kes
 
   olv_kes_even_step_a :
   assert property (@(posedge clk) disable iff (!rst_n) finish && !undecoded_q |-> !array_q.step[0]);
+
+  olv_kes_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q inside {ArrayIdle, ArrayRun, ArrayDone});
 
   olv_kes_no_loss_a :
   assert property (@(posedge clk) disable iff (!rst_n)
