@@ -90,13 +90,14 @@ module olv_cfg
     input events_t events_emit,
 
     // Readbacks
-    input logic              map_complete,
-    input logic [CycleW-1:0] done_cycle,
-    input logic              quantum_valid,
-    input logic [ WordW-1:0] quantum_first,
-    input logic [ SlotW-1:0] resume,
-    input logic              turn_open,
-    input logic              round_unfinished,
+    input logic                map_complete,
+    input logic [  CycleW-1:0] done_cycle,
+    input logic                quantum_valid,
+    input logic [QuantumW-1:0] quantum_first,
+    input logic [QuantumW-1:0] level,
+    input logic [   SlotW-1:0] resume,
+    input logic                turn_open,
+    input logic                round_unfinished,
 
     output logic irq
 );
@@ -122,6 +123,7 @@ module olv_cfg
   localparam logic [ApbAddrW-1:0] AddrFrame = 12'h034;
   localparam logic [ApbAddrW-1:0] AddrRdData0 = 12'h040;
   localparam logic [ApbAddrW-1:0] AddrResume = 12'h068;
+  localparam logic [ApbAddrW-1:0] AddrLevel = 12'h06C;
   localparam logic [ApbAddrW-1:0] AddrMapCycles = 12'h070;
   localparam logic [ApbAddrW-1:0] AddrQuantum = 12'h074;
   localparam logic [ApbAddrW-1:0] AddrLiveParam = 12'h078;
@@ -165,7 +167,7 @@ module olv_cfg
   logic          [      NumArgs-1:0][ApbDataW-1:0] cmd_arg;
   logic          [       CycleW-1:0]               map_cycle_last;
   logic          [       CycleW-1:0]               map_cycle_high;
-  logic          [        WordW-1:0]               quantum;
+  logic          [     QuantumW-1:0]               quantum;
   logic                                            quiet_busy;
   quiet_status_e                                   quiet_status;
 
@@ -243,6 +245,7 @@ module olv_cfg
       end
       AddrFrame: read_value = {14'b0, last_map, frame};
       AddrResume: read_value = ApbDataW'({round_unfinished, turn_open, 6'b0, resume});
+      AddrLevel: read_value = ApbDataW'(level);
       AddrMapCycles: read_value = {map_cycle_high, map_cycle_last};
       AddrQuantum: read_value = ApbDataW'(quantum);
       AddrLiveParam: read_value = {8'b0, sched.poll_interval, sched.min_grant};

@@ -20,6 +20,7 @@
 #define OLV_REG_FRAME            0x034u
 #define OLV_REG_RD_DATA0         0x040u
 #define OLV_REG_RESUME           0x068u
+#define OLV_REG_LEVEL            0x06Cu
 #define OLV_REG_MAP_CYCLES       0x070u
 #define OLV_REG_QUANTUM          0x074u
 #define OLV_REG_LIVE_PARAM       0x078u
@@ -195,15 +196,19 @@
 #define OLV_RESUME_UNFINISHED_SHIFT 17u
 #define OLV_RESUME_UNFINISHED_MASK  0x00020000u
 
+/* LEVEL, in 1/256 of a word */
+#define OLV_LEVEL_SHIFT          0u
+#define OLV_LEVEL_MASK           0x00FFFFFFu
+
 /* MAP_CYCLES */
 #define OLV_MAP_CYCLES_LAST_SHIFT 0u
 #define OLV_MAP_CYCLES_LAST_MASK  0x0000FFFFu
 #define OLV_MAP_CYCLES_HIGH_SHIFT 16u
 #define OLV_MAP_CYCLES_HIGH_MASK  0xFFFF0000u
 
-/* QUANTUM */
+/* QUANTUM, in 1/256 of a word per unit of weight */
 #define OLV_QUANTUM_SHIFT        0u
-#define OLV_QUANTUM_MASK         0x0000FFFFu
+#define OLV_QUANTUM_MASK         0x00FFFFFFu
 
 /* LIVE_PARAM, LIVE_DEADLINE and LIVE_OVERHEAD0 to 3 */
 #define OLV_LIVE_MIN_GRANT_SHIFT     0u
