@@ -112,6 +112,10 @@ module olv_dba
   logic          [         WordW-1:0]            room;
   logic          [    WeightSumW-1:0]            weight_sum;
   logic          [         WordW-1:0]            pending_extras;
+  logic          [   DeficitSumW-1:0]            deficit_sum;
+  logic          [   LevelWordsW-1:0]            level_words;
+  logic          [    WeightSumW-1:0]            level_weight;
+  logic          [         WordW-1:0]            level_extras;
   logic                                          shortfall;
   logic                                          resume_valid;
   logic          [         SlotW-1:0]            resume_slot;
@@ -122,11 +126,13 @@ module olv_dba
   logic                                          round_probing;
   logic                                          round_stopped;
   logic                                          round_unfinished;
-  logic          [         WordW-1:0]            quantum;
+  logic          [      QuantumW-1:0]            quantum;
+  logic          [      QuantumW-1:0]            level;
+  logic          [      QuantumW-1:0]            level_finish;
   logic          [         SlotW-1:0]            first_slot;
   logic                                          surplus_done;
   logic                                          quantum_valid;
-  logic          [         WordW-1:0]            quantum_first;
+  logic          [      QuantumW-1:0]            quantum_first;
   logic          [Config.num_onu-1:0]            open_vec;
   logic          [Config.num_onu-1:0]            fixed_open_vec;
 
@@ -286,6 +292,7 @@ module olv_dba
       .done_cycle            (done_cycle),
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
+      .level                 (level),
       .resume                (first_slot),
       .turn_open             (turn_open),
       .round_unfinished      (round_unfinished),
@@ -373,7 +380,10 @@ module olv_dba
       .finishing     (round_finishing),
       .probing       (round_probing),
       .quantum       (quantum),
+      .level         (level),
+      .level_finish  (level_finish),
       .first_slot    (first_slot),
+      .unfinished    (round_unfinished),
       .pass_ctx      (pass_ctx),
       .sched         (sched),
       .overhead      (overhead),
@@ -398,6 +408,10 @@ module olv_dba
       .room          (room),
       .weight_sum    (weight_sum),
       .pending_extras(pending_extras),
+      .deficit_sum   (deficit_sum),
+      .level_words   (level_words),
+      .level_weight  (level_weight),
+      .level_extras  (level_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
@@ -415,11 +429,14 @@ module olv_dba
       .phase         (phase),
       .phase_start   (phase_start),
       .abandon       (abandon),
-      .sched         (sched),
       .sweep_done    (sweep_done),
       .room          (room),
       .weight_sum    (weight_sum),
       .pending_extras(pending_extras),
+      .deficit_sum   (deficit_sum),
+      .level_words   (level_words),
+      .level_weight  (level_weight),
+      .level_extras  (level_extras),
       .round_stopped (round_stopped),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
@@ -433,6 +450,8 @@ module olv_dba
       .turn_open     (turn_open),
       .unfinished    (round_unfinished),
       .done          (surplus_done),
+      .level         (level),
+      .level_finish  (level_finish),
       .quantum_valid (quantum_valid),
       .quantum_first (quantum_first)
   );
