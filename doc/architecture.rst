@@ -211,32 +211,53 @@ the next one starts.
 Surplus rounds
 --------------
 
-``olv_sp`` sizes every fresh surplus round when it starts. It latches the room, the weight sum
-and the pending extras that the previous sweep left (for round 1, those of the assured sweep or of
-a finishing round) and divides ceil((R - E) / W) with a sequential restoring divider, one
-quotient bit per cycle, so a round starts 18 cycles after the sweep before it. The sweep engine
-gathers E next to the weight sum: a flag per ONU, cleared at the start of each sweep, makes sure an
-ONU's overhead is counted once. Without E the first round of an overloaded frame needs about a
-third more room than the frame has, because the burst overheads come on top of the quanta.
+``olv_sp`` sizes each fresh round before it starts. Quanta, the carried level L and deficits are
+all in 1/256 of a word, so the quantum is a 24-bit quotient from a sequential restoring divider
+that gives one bit per cycle. The sums that the sizing needs stay in the sweep engine's registers
+from the end of one sweep until the next round starts, so ``olv_sp`` reads them there instead of
+copying them (the sums are listed under `Sums for the next round`_). In the first cycle it picks
+the case and registers it, in the second it loads the divider, and a round starts 29 cycles after
+the sweep before it. A later round takes floor(256(R - E) / W).
+
+The first fresh round of a pass is sized from the assured sweep's sums, and this happens before a
+finishing round runs, because the finishing round's sweep clears them. Its quantum then waits in a
+register of its own while the finishing round runs with the saved quantum, and it is launched
+without a second division once the finishing round has reached slot N-1. The step from L is
+signed, so we form E_L + F - R - 1 in one adder. Its sign picks the direction. For a step up its
+complement is R - E_L - F. For a step down, shifted left by eight bits with ones shifted in, it
+is 256(E_L + F - R) - 1, and the quotient of that plus one is the ceiling that the step needs. One
+more adder then gives L + q, or L - q - 1 as L + ~q, whose carry out says whether the step stayed
+at or above 0. A step down whose quotient does not fit 24 bits gives 0. Take the second map of the
+specification's example: E_L + F - R is 24 and W_L is 24, so the divider gets 6,143 and returns
+255, and the quantum is 188,152 - 256 = 187,896. The fallback (256(R - E) - S) / W looks only at
+the low 24 bits of S, because a larger S leaves nothing to divide.
+
+L and level_finish (L plus the unfinished round's quantum, or L when no round is unfinished) are
+registers that change only while rounds run, so the assured sweep reads them stable. The first
+round of a pass sets L to its quantum and each later one adds its own, saturating, both at the
+round's start. The adder that raises L also feeds level_finish, which follows one cycle later.
 
 Every round visits the slots in index order. When the room stops a round before its last slot,
 the unit keeps the round's quantum and an unfinished flag, and the next pass that runs surplus
-rounds starts with a finishing round: one cycle after the phase starts, with the saved quantum
-and no division. That sweep still reads every slot from 0. It passes over the slots below the
+rounds starts with a finishing round, at the saved quantum as it is, once the first fresh round
+has been sized. That sweep still reads every slot from 0. It passes over the slots below the
 resume pointer (no grant, no deficit change) but counts them in the next weight sum, and it serves
 the open turn at the pointer. Fresh rounds then start from slot 0, and only the first of them
 offers probes and sets QUANTUM. A round is counted as unfinished from its launch until the sweep
 reports that it reached slot N-1, so a round cut off by an abandon is finished in the next pass.
 
-We got here in four steps, each forced by a failing test. One quantum per pass, sized from the
+We got here in five steps, each forced by a failing test. One quantum per pass, sized from the
 frame, filled half the frame when most of the weight was capped at low maxima (overload_mixed).
 Sizing each round from the room left filled it, but a cut slot's open turn then took the
 remainder of a small later-round turn in place of a whole round-1 turn, and the slots near the
 cut fell several quanta behind (``sp_fair``, fairness64 at small size). Finishing the cut round
 first gives every slot exactly one visit per round whichever pass the round ends in. The pending
-extras keep the first round of a frame inside the frame whenever the quantum is not raised to the
-minimum grant, so that a T-CONT capped by a per-frame maximum is visited in every frame. The
-measured deviations, and the case that still misses, are in the README and the known issues.
+extras keep the first round of a frame inside the frame. Release 1.0 still raised every quantum to
+the minimum grant, so with weights of 1 to 16 and low maxima one round spanned several frames
+(fairness_mixed), and four rounds from zero did not find the level under maxima nested in four
+groups (overload_nested). So the quantum became fractional and is never raised, a grant below the
+minimum waits in the deficit, and the first fresh round starts from the level of the pass before.
+The measured deviations are in the README and the known issues.
 
 Packer and emitter
 ------------------
