@@ -139,7 +139,8 @@ module olv_sweep
   logic                                 turn_pending;
   logic          [           SlotW-1:0] finish_slot;
   logic          [        QuantumW-1:0] round_quantum;
-  logic                                 land_finish;
+  logic                                 finish_first;
+  logic                                 finish_next;
   logic                                 land_saturated;
   logic          [        QuantumW-1:0] land_quantum;
   logic          [WeightW+QuantumW-1:0] land_product;
@@ -357,21 +358,28 @@ module olv_sweep
 
   // Weighted quantum, which the surplus stage adds to the deficit. The assured sweep weighs the
   // carried level instead, or the level after an unfinished round for the slots that round has
-  // still to visit, all but a slot whose open turn the round will serve alone. Which of the two
-  // the next slot takes is settled a cycle ahead, to keep the compare off the multiplier.
+  // still to visit, all but a slot whose open turn the round will serve alone. The quantum of the
+  // next slot to land is picked a cycle ahead, so that only the multiplier sits on the landing
+  // path.
+  assign finish_first = unfinished && (first_slot == '0) && !turn_open;
+  assign finish_next = (mode == SweepAssured) && unfinished &&
+      (return_slot + SlotW'(1) >= first_slot) &&
+      !(turn_open && (return_slot + SlotW'(1) == first_slot));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      land_finish <= 1'b0;
+      land_quantum <= '0;
     end else if (start) begin
-      land_finish <= assured_start && unfinished && (first_slot == '0) && !turn_open;
+      if (assured_start) begin
+        land_quantum <= finish_first ? level_finish : level;
+      end else begin
+        land_quantum <= quantum;
+      end
     end else if (tc_land) begin
-      land_finish <= (mode == SweepAssured) && unfinished &&
-          (return_slot + SlotW'(1) >= first_slot) &&
-          !(turn_open && (return_slot + SlotW'(1) == first_slot));
+      land_quantum <= finish_next ? level_finish : round_quantum;
     end
   end
 
-  assign land_quantum = land_finish ? level_finish : round_quantum;
   assign land_saturated = |land_product[WeightW+QuantumW-1:DeficitW];
   assign land_product = (WeightW + QuantumW)'(tc_rdata.live.weight) *
       (WeightW + QuantumW)'(land_quantum);
