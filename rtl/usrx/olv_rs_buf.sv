@@ -32,8 +32,8 @@ module olv_rs_buf
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned OccW = $clog2(Depth + 1);
 
-  // One descriptor per 16 buffered words, since the solver takes one codeword per 16 cycles
-  localparam int unsigned EntryDepth = (Depth / 16 > 8) ? Depth / 16 : 8;
+  // The bound on the codeword records is derived in the package
+  localparam int unsigned EntryDepth = usrx_record_depth(Config.desc_depth, Config.buf_depth);
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
 
   // Two reads in flight and one beat on its way out keep the full rate

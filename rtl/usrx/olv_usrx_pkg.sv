@@ -70,6 +70,15 @@ package olv_usrx_pkg;
       counter_w: 32
   };
 
+  // Codeword records of the delay buffer. Only a matched burst leaves records, and it holds a
+  // descriptor until the parser has taken its last allocation, so at most desc_depth + 1 bursts
+  // have records in the buffer. Each of them has at most one record shorter than a full codeword,
+  // and all but the oldest full record still have their 54 words in the buffer.
+  function automatic int unsigned usrx_record_depth(input int unsigned desc_depth,
+                                                    input int unsigned buf_depth);
+    return desc_depth + 1 + buf_depth / CwDataWords + 1;
+  endfunction
+
   // Burst descriptor from the upstream scheduler, one per allocation
   typedef struct packed {
     logic [AllocW-1:0] alloc_id;
