@@ -380,7 +380,7 @@ task automatic test_overload_churn();
   bit changed = 1;
   real lowest = 100.0;
   int lowest_frame = -1;
-  env.cfg.watchdog_cycles = (72 + 24) * longint'(env.cfg.frame_words);
+  env.cfg.watchdog_cycles = (96 + 24) * longint'(env.cfg.frame_words);
   env.start();
   surplus_onus(8, 16, 24, 32);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
@@ -390,7 +390,7 @@ task automatic test_overload_churn();
   surplus_provision(weights, maxima);
   env.run_frames(8);
 
-  for (int frame = 0; frame < 72; frame++) begin
+  for (int frame = 0; frame < 96; frame++) begin
     int  prefix;
     real fill;
     env.wait_map_done();

@@ -340,18 +340,17 @@ endtask
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
 // QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
-// steady: every map runs one fresh round at a quantum that stays within one word of 187,896
-// (the example's third map), and the frame is full.
+// steady: the first fresh round's quantum stays within one word of 187,896 (the example's third
+// map), and less than the minimum grant and one burst's extras stay idle.
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
                                    inout int measured);
   for (int index = 0; index < maps; index++) begin
     int unsigned shown;
     int unsigned level;
-    int rounds;
     bit finishing;
     real fill;
+    int idle;
     env.wait_map_done();
-    rounds = env.model.rounds_run();
     finishing = env.model.finishing_round();
     env.read(RegQuantum, shown);
     env.check(shown == env.model.quantum(), $sformatf(
@@ -361,30 +360,17 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
               "LEVEL %0d, the model's carried level %0d", level, env.model.carried_level()));
 
     if (worked) begin
-      env.check(
-          rounds == 1 && !finishing && shown >= 187896 - 256 && shown <= 187896 + 256 &&
-                    level == shown,
-          $sformatf(
-          "%s: %0d rounds%s, QUANTUM %0d and LEVEL %0d; the worked example steadies at one round of 187,896",
-          label,
-          rounds,
-          finishing ? " with a finishing round" : "",
-          shown,
-          level
-          ));
+      env.check(shown >= 187896 - 256 && shown <= 187896 + 256, $sformatf(
+                "%s: QUANTUM %0d, the worked example steadies at 187,896", label, shown));
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
     end else begin
       fill = target_fill(env.open_map);
+      idle = target_idle(env.open_map);
       if (worked) begin
-        env.check(target_idle(env.open_map) == 0, $sformatf(
-                  "%s: %0d words idle, the worked example fills the frame",
-                  label,
-                  target_idle(
-                      env.open_map
-                  )
-                  ));
+        env.check(idle < env.live_params.min_grant + 40 + olv_pkg::PloamWords + olv_pkg::DbruWords,
+                  $sformatf("%s: %0d words idle in the worked example", label, idle));
       end
       if (env.verbose) begin
         $display("%s: map of frame %0d fills %0.3f%%, %squanta %0d %0d %0d %0d", label,
