@@ -1,18 +1,10 @@
-// Reference model of one surplus-round visit, written from the interface specification
+// Reference of the surplus rounds: one visit, the quanta of the rounds and the carried level
 
 package sp_ref;
 
-  localparam longint unsigned DeficitMax = (64'd1 << 24) - 1;
-
-  typedef struct {
-    bit          probe;
-    bit          drr;
-    bit          alloc;
-    int unsigned data;
-    int unsigned deficit;
-    bit          joins;
-    bit          cut;
-  } visit_t;
+  // Quanta, levels, deficits and allowances are in 1/256 of a word
+  localparam longint unsigned UnitMax = (64'd1 << 24) - 1;
+  localparam longint unsigned WordMax = (64'd1 << 16) - 1;
 
   typedef struct {
     bit          eligible;
@@ -26,98 +18,164 @@ package sp_ref;
     int unsigned deficit;
   } slot_t;
 
-  // One visited slot: x = words, D = demand, M = maximum, w = weight, R = room, G = min_grant.
-  // The open turn is set for the slot at the resume pointer in a finishing round when the round
-  // it finishes was cut at that slot.
-  function automatic visit_t visit(input slot_t slot, input int unsigned quantum,
+  typedef struct {
+    bit          probe;
+    bit          open;
+    bit          held;
+    bit          alloc;
+    int unsigned data;
+    int unsigned allowance;
+    int unsigned deficit;
+    bit          joins;
+    bit          cut;
+  } visit_t;
+
+  function automatic longint unsigned saturate(input longint unsigned value);
+    return (value > UnitMax) ? UnitMax : value;
+  endfunction
+
+  function automatic longint unsigned least(input longint unsigned first,
+                                            input longint unsigned second);
+    return (first < second) ? first : second;
+  endfunction
+
+  // Words left to a slot under its demand and under its maximum, floored at 0
+  function automatic longint unsigned demand_left(input slot_t slot);
+    return (slot.demand > slot.words) ? slot.demand - slot.words : 0;
+  endfunction
+
+  function automatic longint unsigned maximum_left(input slot_t slot);
+    return (slot.maximum > slot.words) ? slot.maximum - slot.words : 0;
+  endfunction
+
+  function automatic bit open_for_surplus(input slot_t slot);
+    return slot.eligible && slot.weight > 0 && demand_left(slot) > 0 && maximum_left(slot) > 0;
+  endfunction
+
+  // Allowance of a slot at a quantum or level, saturating
+  function automatic longint unsigned allowance_at(
+      input int unsigned deficit, input int unsigned weight, input longint unsigned quantum);
+    return saturate(longint'(deficit) + longint'(weight) * quantum);
+  endfunction
+
+  // c(A) = min(floor(A / 256), D - x, M - x)
+  function automatic longint unsigned candidate(input slot_t slot,
+                                                input longint unsigned allowance);
+    return least(allowance / 256, least(demand_left(slot), maximum_left(slot)));
+  endfunction
+
+  // The minimum grant is tested on the record x + c, unless c takes the rest of D or M
+  function automatic bit passes(input slot_t slot, input longint unsigned words,
+                                input int unsigned min_grant);
+    if (words == 0) return 0;
+    return longint'(slot.words) + words >= min_grant || words == demand_left(
+        slot
+    ) || words == maximum_left(
+        slot
+    );
+  endfunction
+
+  // One visited slot of a surplus round. The room is R before the visit and the extras are the
+  // cost of a first allocation to this slot beyond its data words. The open turn is set for the
+  // slot at the resume pointer of a finishing round whose round was cut at that slot.
+  function automatic visit_t visit(input slot_t slot, input longint unsigned quantum,
                                    input int unsigned min_grant, input int unsigned poll_interval,
                                    input bit first_round, input bit open_turn,
-                                   input int unsigned room, input int unsigned extras);
+                                   input longint unsigned room, input longint unsigned extras);
     visit_t result;
     longint unsigned allowance;
-    longint unsigned want;
+    longint unsigned words;
     longint unsigned grant;
-    longint signed left_demand;
-    longint signed left_max;
 
     result = '{default: 0};
-    left_demand = longint'(slot.demand) - longint'(slot.words);
-    left_max = longint'(slot.maximum) - longint'(slot.words);
-
-    // A slot that is not eligible loses its deficit
-    if (!slot.eligible) begin
-      return result;
-    end
+    if (!slot.eligible) return result;
 
     // Probe
     if (first_round && slot.monitor && slot.demand == 0 && slot.maximum > 0 && !slot.allocated &&
         slot.poll_age >= poll_interval) begin
       result.probe = 1;
-      want = (min_grant < slot.maximum) ? min_grant : slot.maximum;
       result.deficit = slot.deficit;
-      if (want + extras <= room) begin
+      words = least(min_grant, slot.maximum);
+      if (words + extras <= room) begin
         result.alloc = 1;
-        result.data  = int'(want);
+        result.data  = int'(words);
       end
       return result;
     end
 
-    // Neither probe nor DRR: the deficit is dropped
-    if (slot.weight == 0 || left_demand <= 0 || left_max <= 0) begin
-      return result;
-    end
+    if (!open_for_surplus(slot)) return result;
 
-    // DRR want, from the deficit alone on an open turn that is still owed at least G
-    result.drr = 1;
-    if (open_turn && slot.deficit > 0 && slot.deficit >= min_grant) begin
-      allowance = slot.deficit;
-    end else begin
-      allowance = longint'(slot.deficit) + longint'(slot.weight) * longint'(quantum);
-    end
-    if (allowance > DeficitMax) allowance = DeficitMax;
-    want = allowance;
-    if (longint'(want) > left_demand) want = left_demand;
-    if (longint'(want) > left_max) want = left_max;
+    result.open = 1;
+    allowance = open_turn ? longint'(slot.deficit) :
+        allowance_at(slot.deficit, slot.weight, quantum);
+    result.allowance = int'(allowance);
+    words = candidate(slot, allowance);
 
-    if (want + extras <= room) begin
-      grant = want;
+    if (!passes(slot, words, min_grant)) begin
+      result.held = 1;
+      grant = 0;
+    end else if (words + extras <= room) begin
+      grant = words;
     end else begin
       result.cut = 1;
-      // A cut leaves at least a minimum grant owed, so the open turn never serves less
-      if (room < extras || want < 2 * longint'(min_grant)) begin
-        grant = 0;
-      end else begin
-        grant = (want - min_grant < room - extras) ? want - min_grant : room - extras;
-      end
-      if (grant < min_grant) begin
-        grant = 0;
-      end
+      grant = (room < extras) ? 0 : room - extras;
+      if (longint'(slot.words) + grant < min_grant) grant = 0;
     end
     result.alloc = grant > 0;
     result.data  = int'(grant);
 
-    if (longint'(grant) == left_demand || longint'(grant) == left_max) begin
-      result.deficit = 0;
-    end else begin
-      result.deficit = int'(allowance - grant);
-    end
-    result.joins = left_demand - longint'(grant) > 0 && left_max - longint'(grant) > 0;
+    if (grant == demand_left(slot) || grant == maximum_left(slot)) result.deficit = 0;
+    else result.deficit = int'(allowance - 256 * grant);
+    result.joins = demand_left(slot) > grant && maximum_left(slot) > grant;
     return result;
   endfunction
 
-  // Round quantum, sized from the room R, pending extras E and weight sum W at the start of the
-  // round: G when W = 0, otherwise the larger of ceil((R - E) / W) and G, where R - E is 0 when
-  // E exceeds R
-  function automatic int unsigned round_quantum(input int unsigned room, input int unsigned extras,
-                                                input int unsigned weight_sum,
-                                                input int unsigned min_grant);
-    longint unsigned left;
-    longint unsigned share;
-    if (weight_sum == 0) return min_grant;
-    left  = (extras < room) ? longint'(room) - longint'(extras) : 0;
-    share = left / longint'(weight_sum);
-    if (share * weight_sum < left) share++;
-    return (share > min_grant) ? int'(share) : min_grant;
+  // Quantum of the first fresh round, from the carried level L and the sums of the assured sweep
+  function automatic longint unsigned first_quantum(
+      input longint unsigned level, input longint unsigned room, input longint unsigned extras,
+      input longint unsigned weight_sum, input longint unsigned deficit_sum,
+      input longint unsigned level_words, input longint unsigned level_weight,
+      input longint unsigned level_extras);
+    longint unsigned need;
+    longint unsigned step;
+    longint signed   spare;
+
+    need = level_extras + level_words;
+    if (level > 0 && level_weight > 0) begin
+      if (need <= room) return saturate(level + 256 * (room - need) / level_weight);
+      step = (256 * (need - room) + level_weight - 1) / level_weight;
+      return (step >= level) ? 0 : level - step;
+    end
+    if (level > 0 && need <= room) return level;
+    if (weight_sum == 0) return 0;
+    spare = 256 * (longint'(room) - longint'(extras)) - longint'(deficit_sum);
+    return (spare <= 0) ? 0 : saturate(longint'(spare) / weight_sum);
+  endfunction
+
+  // Which of the four rules sized the first fresh round
+  typedef enum int unsigned {
+    RuleStepUp,
+    RuleStepDown,
+    RuleStay,
+    RuleFallback
+  } first_rule_e;
+
+  function automatic first_rule_e first_rule(
+      input longint unsigned level, input longint unsigned room, input longint unsigned level_words,
+      input longint unsigned level_weight, input longint unsigned level_extras);
+    if (level > 0 && level_weight > 0) begin
+      return (level_extras + level_words <= room) ? RuleStepUp : RuleStepDown;
+    end
+    if (level > 0 && level_extras + level_words <= room) return RuleStay;
+    return RuleFallback;
+  endfunction
+
+  // Quantum of every fresh round after the first
+  function automatic longint unsigned later_quantum(input longint unsigned room,
+                                                    input longint unsigned extras,
+                                                    input longint unsigned weight_sum);
+    if (weight_sum == 0 || extras >= room) return 0;
+    return saturate(256 * (room - extras) / weight_sum);
   endfunction
 
   // Max-min fair split of a total among slots with weights and caps (water filling): every slot
