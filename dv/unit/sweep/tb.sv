@@ -2,6 +2,8 @@
 
 module tb;
   import olv_pkg::*;
+  import sp_ref::slot_t;
+  import sp_ref::visit_t;
 
   localparam int unsigned NumTcont = 32;
   localparam int unsigned NumOnu = 8;
@@ -93,9 +95,12 @@ module tb;
   logic                                    round_start;
   logic                                    finishing;
   logic                                    probing;
-  logic       [      WordW-1:0]            quantum;
+  logic       [   QuantumW-1:0]            quantum;
   logic       [      SlotW-1:0]            first_slot;
   logic                                    turn_open;
+  logic                                    unfinished;
+  logic       [   QuantumW-1:0]            level;
+  logic       [   QuantumW-1:0]            level_finish;
   pass_ctx_t                               pass_ctx;
   sched_t                                  sched;
   logic       [MaxProfiles-1:0][WordW-1:0] overhead;
@@ -114,6 +119,10 @@ module tb;
   logic       [      WordW-1:0]            room;
   logic       [ WeightSumW-1:0]            weight_sum;
   logic       [      WordW-1:0]            pending_extras;
+  logic       [DeficitSumW-1:0]            deficit_sum;
+  logic       [LevelWordsW-1:0]            level_words;
+  logic       [ WeightSumW-1:0]            level_weight;
+  logic       [      WordW-1:0]            level_extras;
   logic                                    shortfall;
   logic                                    resume_valid;
   logic       [      SlotW-1:0]            resume_slot;
@@ -176,6 +185,9 @@ module tb;
       .quantum       (quantum),
       .first_slot    (first_slot),
       .turn_open     (turn_open),
+      .unfinished    (unfinished),
+      .level         (level),
+      .level_finish  (level_finish),
       .pass_ctx      (pass_ctx),
       .sched         (sched),
       .overhead      (overhead),
@@ -200,6 +212,10 @@ module tb;
       .room          (room),
       .weight_sum    (weight_sum),
       .pending_extras(pending_extras),
+      .deficit_sum   (deficit_sum),
+      .level_words   (level_words),
+      .level_weight  (level_weight),
+      .level_extras  (level_extras),
       .shortfall     (shortfall),
       .resume_valid  (resume_valid),
       .resume_slot   (resume_slot),
@@ -283,6 +299,8 @@ module tb;
   int demand_top;
   bit craft_rounds;
   int craft_extras;
+  bit craft_steady;
+  bit craft_record;
 
   function automatic int pick(input int low, input int high);
     return low + int'($urandom_range(high - low));
@@ -409,7 +427,17 @@ module tb;
     int early_ends;
     int cuts;
     int open_turns;
-    int bypass_hits;
+    int back_to_back;
+    int held;
+    int held_passed;
+    int cut_grants;
+    int cut_empty;
+    int cut_on_record;
+    int level_passing;
+    int level_short;
+    int level_finish_slots;
+    int level_open_turns;
+    int extras_held;
     int finishing_rounds;
     int passed_slots;
     int extras_same_onu;
@@ -420,33 +448,34 @@ module tb;
     int extras_fresh;
   } reach_t;
 
-  reach_t reach;
-
-  always @(posedge clk) begin
-    if (rst_n && u_sweep.u_charge.offer_take &&
-        u_sweep.u_charge.charge_d.list != u_sweep.u_charge.offer_q.list) begin
-      reach.bypass_hits++;
-    end
-  end
+  reach_t  reach;
 
   // Model of the allocation rules, written from the specification
   int      m_room;
   int      m_weight;
   int      m_extras;
-  bit      m_counted       [NumOnu];
-  int      m_last_join     [NumOnu];
+  longint  m_deficit_sum;
+  longint  m_level_words;
+  longint  m_level_weight;
+  int      m_level_extras;
+  longint  m_level;
+  int      m_last_alloc_onu;
+  int      m_last_alloc_slot;
+  bit      m_counted         [NumOnu];
+  bit      m_counted_level   [NumOnu];
+  int      m_last_join       [NumOnu];
   bit      m_shortfall;
-  bit      m_open          [NumOnu];
-  bit      m_fixed_open    [NumOnu];
-  bit      m_armed         [NumOnu];
-  bit      m_charged       [NumOnu];
+  bit      m_open            [NumOnu];
+  bit      m_fixed_open      [NumOnu];
+  bit      m_armed           [NumOnu];
+  bit      m_charged         [NumOnu];
   int      m_resume;
   bit      m_turn_open;
   bit      m_unfinished;
-  int      m_saved_quantum;
+  longint  m_saved_quantum;
   counts_t wanted;
-  int      wanted_charges  [     $];
-  int      wanted_resumes  [     $];
+  int      wanted_charges    [     $];
+  int      wanted_resumes    [     $];
 
   function automatic int min2(input int a, input int b);
     return (a < b) ? a : b;
@@ -505,12 +534,55 @@ module tb;
     m_extras = min2(m_extras + words, MaxWord);
   endfunction
 
+  // Extras of a slot whose candidate at level L passes the minimum-grant test, with the burst's
+  // overhead once per ONU, for its first such slot while the burst is closed
+  function automatic void level_join_extras(input int slot);
+    int onu;
+    int words;
+    onu   = onu_of(slot);
+    words = 0;
+    if (!image_tc[slot].state.alloc && image_tc[slot].live.src == SrcReport) words += 1;
+    if (!m_counted_level[onu] && !m_open[onu]) begin
+      words += int'(overhead[image_onu[onu].live.profile]);
+      if (m_armed[onu] && !m_charged[onu]) words += PloamWords;
+      m_counted_level[onu] = 1'b1;
+    end
+    m_level_extras = min2(m_level_extras + words, MaxWord);
+  endfunction
+
   function automatic void clear_extras();
     m_extras = 0;
+    m_level_extras = 0;
+    m_deficit_sum = 0;
+    m_level_words = 0;
+    m_level_weight = 0;
     for (int onu = 0; onu < NumOnu; onu++) begin
-      m_counted[onu]   = 1'b0;
-      m_last_join[onu] = -2;
+      m_counted[onu]       = 1'b0;
+      m_counted_level[onu] = 1'b0;
+      m_last_join[onu]     = -2;
     end
+  endfunction
+
+  // A slot as the surplus rules see it
+  function automatic slot_t view_of(input int slot);
+    slot_t view;
+    tc_entry_t entry;
+    entry = image_tc[slot];
+    view.eligible = eligible(slot);
+    view.monitor = entry.live.src == SrcMonitor;
+    view.weight = entry.live.weight;
+    view.demand = entry.state.demand;
+    view.maximum = entry.live.max_words;
+    view.words = entry.state.grant;
+    view.allocated = entry.state.alloc;
+    view.poll_age = entry.state.poll_age;
+    view.deficit = entry.state.deficit;
+    return view;
+  endfunction
+
+  // L + Q_f, the level of the slots at or past the resume pointer of an unfinished round
+  function automatic longint model_level_finish();
+    return m_unfinished ? longint'(sp_ref::saturate(m_level + m_saved_quantum)) : m_level;
   endfunction
 
   function automatic void allocate(input int slot, input int data, input bit fixed);
@@ -525,6 +597,9 @@ module tb;
       $error("model: slot %0d charged %0d with %0d words of room", slot, cost, m_room);
     end
     m_room -= cost;
+    if (!fixed && m_last_alloc_onu == onu && m_last_alloc_slot == slot - 1) reach.back_to_back++;
+    m_last_alloc_onu  = onu;
+    m_last_alloc_slot = slot;
     if (!entry.state.alloc) begin
       if (m_open[onu]) begin
         entry.state.next = image_onu[onu].list.head;
@@ -726,27 +801,44 @@ module tb;
           wanted.shortfall++;
         end
       end
-      granted = int'(image_tc[slot].state.grant);
-      if (conf.weight > 0 && demand > granted && int'(conf.max_words) > granted) begin
-        m_weight += int'(conf.weight);
-        join_extras(slot, 1'b0);
-      end
+      if (sp_ref::open_for_surplus(view_of(slot))) model_level_sums(slot);
     end
   endfunction
 
-  // Quantum of a fresh round, from the room, weight sum and pending extras at its start
-  function automatic int model_quantum();
-    int share;
-    if (m_weight == 0) return int'(sched.min_grant);
-    share = max2(m_room - m_extras, 0);
-    return max2((share + m_weight - 1) / m_weight, int'(sched.min_grant));
+  // The sums of a slot that joins W, among them its candidate at level L, or at L + Q_f when it
+  // is at or past the resume pointer of an unfinished round and its turn is not open
+  function automatic void model_level_sums(input int slot);
+    slot_t           view;
+    longint unsigned at_level;
+    longint unsigned words;
+    bit              finish_side;
+    view = view_of(slot);
+    m_weight += int'(view.weight);
+    join_extras(slot, 1'b0);
+    m_deficit_sum += longint'(view.deficit);
+    finish_side = m_unfinished && slot >= m_resume && !(slot == m_resume && m_turn_open);
+    if (finish_side) reach.level_finish_slots++;
+    if (m_unfinished && slot == m_resume && m_turn_open) reach.level_open_turns++;
+    at_level = finish_side ? model_level_finish() : m_level;
+    words = sp_ref::candidate(view, sp_ref::allowance_at(view.deficit, view.weight, at_level));
+    if (sp_ref::passes(view, words, int'(sched.min_grant))) begin
+      reach.level_passing++;
+      m_level_words += longint'(words);
+      level_join_extras(slot);
+    end
+    if (words < sp_ref::demand_left(view) && words < sp_ref::maximum_left(view)) begin
+      reach.level_short++;
+      m_level_weight += longint'(view.weight);
+    end
   endfunction
 
-  // One surplus round from slot 0; false when the room stopped it before its last slot (a cut,
-  // or no room left), which ends the surplus rounds and leaves the round unfinished. A finishing
-  // round passes over the slots below the resume pointer.
+  // One surplus round at one quantum; false when the room stopped it before its last slot (a
+  // cut, or no room left), which ends the surplus rounds and leaves the round unfinished. A
+  // finishing round passes over the slots below the resume pointer. The round also gathers the
+  // sums of the next one: W over the slots still open, and E over those of them whose candidate
+  // at this round's quantum passes the minimum-grant test.
   function automatic bit model_round(input bit probe_round, input bit finish_round,
-                                     input int round_quantum);
+                                     input longint unsigned round_quantum);
     bit turn;
     int first;
     int next_weight;
@@ -758,99 +850,66 @@ module tb;
     m_turn_open = 1'b0;
     clear_extras();
     for (int slot = 0; slot < NumTcont; slot++) begin
-      tc_entry_t entry;
-      int        got;
-      int        demand;
-      int        maximum;
-      int        weight;
-      int        extras;
-      int        grant;
-      int        want;
-      longint    allowance;
+      slot_t  view;
+      visit_t result;
+      bit     open_turn;
       if (m_room == 0) begin
         reach.early_ends++;
         m_weight = next_weight;
         return 1'b0;
       end
-      entry = image_tc[slot];
+      view = view_of(slot);
 
-      // Passed over: no grant and no change, but counted in the next weight sum
       if (slot < first) begin
         reach.passed_slots++;
-        if (eligible(
-                slot
-            ) && entry.live.weight != '0 && entry.state.demand > entry.state.grant &&
-                entry.live.max_words > entry.state.grant) begin
-          next_weight += int'(entry.live.weight);
-          join_extras(slot, 1'b1);
-        end
-        continue;
-      end
-      if (!eligible(slot)) begin
-        image_tc[slot].state.deficit = '0;
-        continue;
-      end
-      got = int'(entry.state.grant);
-      demand = int'(entry.state.demand);
-      maximum = int'(entry.live.max_words);
-      weight = int'(entry.live.weight);
-
-      // Probe
-      if (probe_round && entry.live.src == SrcMonitor && demand == 0 && maximum > 0 &&
-          !entry.state.alloc && entry.state.poll_age >= sched.poll_interval) begin
-        want = min2(min_grant, maximum);
-        if (m_room >= extras_of(slot) + want) begin
-          allocate(slot, want, 1'b0);
-          reach.probes++;
-        end
-        continue;
-      end
-
-      if (weight == 0 || demand <= got || maximum <= got) begin
-        image_tc[slot].state.deficit = '0;
-        continue;
-      end
-
-      allowance = longint'(entry.state.deficit) + longint'(weight) * longint'(round_quantum);
-
-      // A slot cut in the unfinished round is served its deficit alone when the finishing round
-      // reaches it, unless a raised minimum grant has left that deficit below it
-      if (slot == first && turn && entry.state.deficit != '0 &&
-          int'(entry.state.deficit) >= int'(sched.min_grant)) begin
-        allowance = longint'(entry.state.deficit);
-        reach.open_turns++;
-      end
-      if (allowance > MaxDeficit) allowance = MaxDeficit;
-      want = min2(demand - got, maximum - got);
-      if (allowance < want) want = int'(allowance);
-      extras = extras_of(slot);
-      if (want + extras <= m_room) begin
-        // Whole grant
-        grant = want;
-        allocate(slot, grant, 1'b0);
-        m_resume = (slot + 1) % NumTcont;
       end else begin
-        // Cut by the room: the rounds end here, resume here and leave at least G owed
-        grant = (m_room < extras) ? 0 : min2(m_room - extras, max2(want - min_grant, 0));
-        if (grant < min_grant) grant = 0;
-        if (grant > 0) allocate(slot, grant, 1'b0);
-        m_resume = slot;
+        open_turn = turn && slot == first;
+        result = sp_ref::visit(
+            view,
+            round_quantum,
+            min_grant,
+            int'(sched.poll_interval),
+            probe_round,
+            open_turn,
+            m_room,
+            extras_of(
+                slot)
+        );
+        if (result.probe && result.alloc) reach.probes++;
+        if (result.held) reach.held++;
+        if (open_turn && result.open) reach.open_turns++;
+        if (result.cut && result.alloc) reach.cut_grants++;
+        if (result.cut && !result.alloc) reach.cut_empty++;
+        if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
+        if (result.alloc) allocate(slot, int'(result.data), 1'b0);
+        image_tc[slot].state.deficit = DeficitW'(result.deficit);
+
+        // The resume pointer moves past a grant, or onto a cut slot
+        if (result.open && (result.alloc || result.cut)) begin
+          m_resume = result.cut ? slot : (slot + 1) % NumTcont;
+          wanted_resumes.push_back(m_resume * 2 + int'(result.cut));
+        end
+        if (result.cut) begin
+          reach.cuts++;
+          m_turn_open = 1'b1;
+          m_weight = 0;
+          return 1'b0;
+        end
       end
-      wanted_resumes.push_back(m_resume * 2 + ((m_resume == slot) ? 1 : 0));
-      if (grant == demand - got || grant == maximum - got) begin
-        image_tc[slot].state.deficit = '0;
-      end else begin
-        image_tc[slot].state.deficit = DeficitW'(allowance - longint'(grant));
-      end
-      if (demand - got - grant > 0 && maximum - got - grant > 0) begin
-        next_weight += weight;
-        join_extras(slot, 1'b0);
-      end
-      if (m_resume == slot) begin
-        reach.cuts++;
-        m_turn_open = 1'b1;
-        m_weight = 0;
-        return 1'b0;
+
+      view = view_of(slot);
+      if (sp_ref::open_for_surplus(view)) begin
+        next_weight += int'(view.weight);
+        if (sp_ref::passes(
+                view,
+                sp_ref::candidate(
+                    view, sp_ref::allowance_at(view.deficit, view.weight, round_quantum)
+                ),
+                min_grant
+            )) begin
+          if (!view.allocated) reach.extras_held++;
+          join_extras(slot, slot < first);
+        end
       end
     end
     m_weight = next_weight;
@@ -986,6 +1045,30 @@ module tb;
     end
   endfunction
 
+  // The sums of the first fresh round after an assured sweep, and 0 after a round sweep
+  function automatic void check_level_sums(input string what, input bit assured);
+    longint want_deficits;
+    longint want_words;
+    longint want_weight;
+    int     want_extras;
+    want_deficits = assured ? m_deficit_sum : 0;
+    want_words = assured ? m_level_words : 0;
+    want_weight = assured ? m_level_weight : 0;
+    want_extras = assured ? m_level_extras : 0;
+    checks++;
+    if (longint'(deficit_sum) != want_deficits || longint'(level_words) != want_words ||
+        longint'(level_weight) != want_weight || int'(level_extras) != want_extras) begin
+      errors++;
+      $error("%s: S %0d F %0d W_L %0d E_L %0d, expected %0d %0d %0d %0d", what, deficit_sum,
+             level_words, level_weight, level_extras, want_deficits, want_words, want_weight,
+             want_extras);
+      if (assured) begin
+        $display("  at L %0d, L + Q_f %0d, unfinished %b, P %0d, turn open %b, G %0d", m_level,
+                 model_level_finish(), m_unfinished, m_resume, m_turn_open, sched.min_grant);
+      end
+    end
+  endfunction
+
   function automatic void check_results(input string what, input bit with_weight);
     logic [NumOnu-1:0] open_expected;
     logic [NumOnu-1:0] fixed_expected;
@@ -1025,6 +1108,31 @@ module tb;
   bit started;
   bit start_turn;
   bit fresh_seen;
+  int m_assured_room;
+  int rule_hits[4];
+  int steady_left[$];
+
+  // The surplus unit's registers that the sweep reads: the resume pointer and its open turn
+  // follow the sweep's own updates, and the round start closes the turn
+  always @(posedge clk) begin
+    if (rst_n && phase == PhSurplus) begin
+      if (resume_valid) begin
+        first_slot <= resume_slot;
+        turn_open  <= resume_cut;
+      end else if (round_start) begin
+        turn_open <= 1'b0;
+      end
+    end
+  end
+
+  // The level registers and the unfinished flag, as the surplus unit holds them
+  function automatic void drive_level();
+    level        = QuantumW'(m_level);
+    level_finish = QuantumW'(model_level_finish());
+    unfinished   = m_unfinished;
+    first_slot   = SlotW'(m_resume);
+    turn_open    = m_turn_open;
+  endfunction
 
   function automatic void clear_seen();
     seen   = '{default: 0};
@@ -1037,7 +1145,7 @@ module tb;
   endfunction
 
   task automatic pulse_start(input sweep_mode_e mode, input bit probe_round, input bit finish_round,
-                             input int round_quantum, input int first);
+                             input longint unsigned round_quantum, input int first);
     @(negedge clk);
     case (mode)
       SweepFixed: begin
@@ -1054,21 +1162,18 @@ module tb;
         turn_open   = start_turn;
         finishing   = finish_round;
         probing     = probe_round;
-        quantum     = WordW'(round_quantum);
+        quantum     = QuantumW'(round_quantum);
         first_slot  = SlotW'(first);
       end
     endcase
     @(negedge clk);
     phase_start = 1'b0;
     round_start = 1'b0;
-    turn_open   = 1'b0;
-    finishing   = 1'b0;
-    probing     = 1'b0;
   endtask
 
   task automatic run_sweep(input string what, input sweep_mode_e mode, input bit probe_round,
-                           input bit finish_round, input int round_quantum, input int first,
-                           input bit timed);
+                           input bit finish_round, input longint unsigned round_quantum,
+                           input int first, input bit timed);
     int start_cycle;
     int cycles;
     contend = (stall_percent > 0 || intake_percent > 0);
@@ -1111,11 +1216,27 @@ module tb;
     check_image({name, " fixed"});
   endtask
 
-  // One pass: fixed sweep, assured sweep and the surplus rounds, each checked in full
+  // A quantum that the surplus unit would not choose, to reach held slots and cuts
+  function automatic longint unsigned odd_quantum();
+    case (pick(
+        0, 4
+    ))
+      0: return 0;
+      1: return longint'(pick(1, 255));
+      2: return longint'(pick(256, 16 * 256));
+      3: return sp_ref::UnitMax - longint'(pick(0, 3));
+      default: return longint'($urandom_range(int'(sp_ref::UnitMax)));
+    endcase
+  endfunction
+
+  // One pass: fixed sweep, assured sweep and the surplus rounds, each checked in full. The rounds
+  // take the quanta that the surplus unit would give them, and now and then another.
   task automatic run_pass(input string name);
     bit timed;
+    longint unsigned sized_first;
     timed = (stall_percent == 0 && intake_percent == 0);
 
+    drive_level();
     fixed_sweep(name, timed);
 
     clear_seen();
@@ -1123,17 +1244,29 @@ module tb;
     run_sweep({name, " assured"}, SweepAssured, 1'b0, 1'b0, 0, 0, timed);
     reach.shortfalls += wanted.shortfall;
     check_results({name, " assured"}, 1'b1);
+    check_level_sums({name, " assured"}, 1'b1);
     check_image({name, " assured"});
+    sized_first = sp_ref::first_quantum(
+        m_level,
+        m_room,
+        m_extras,
+        m_weight,
+        m_deficit_sum,
+        m_level_words,
+        m_level_weight,
+        m_level_extras
+    );
+    m_assured_room = m_room;
 
     if (m_shortfall || m_room == 0) return;
     fresh_seen = 1'b0;
     for (int round_index = 0; round_index < Config.max_rounds; round_index++) begin
-      int    round_quantum;
-      int    first;
-      bit    whole;
-      bit    finish_round;
-      bit    probe_round;
-      string what;
+      longint unsigned round_quantum;
+      int              first;
+      bit              whole;
+      bit              finish_round;
+      bit              probe_round;
+      string           what;
       if (round_index > 0 && (m_weight == 0 || m_room == 0)) break;
       finish_round = round_index == 0 && m_unfinished;
       probe_round = !finish_round && !fresh_seen;
@@ -1143,26 +1276,46 @@ module tb;
       if (finish_round) reach.finishing_rounds++;
       else fresh_seen = 1'b1;
       clear_seen();
-      round_quantum = finish_round ? max2(m_saved_quantum, int'(sched.min_grant)) : model_quantum();
+      if (finish_round) round_quantum = m_saved_quantum;
+      else if (probe_round) round_quantum = sized_first;
+      else round_quantum = sp_ref::later_quantum(m_room, m_extras, m_weight);
+      if (!finish_round && !craft_steady && chance(15)) round_quantum = odd_quantum();
+      if (probe_round && craft_record) round_quantum = sp_ref::UnitMax;
+      if (probe_round) begin
+        rule_hits[sp_ref::first_rule(m_level, m_assured_room, m_level_words, m_level_weight,
+                                     m_level_extras)]++;
+      end
       if (!finish_round) begin
         if (m_extras > m_room) reach.extras_over_room++;
         if (m_extras > 0) reach.extras_fresh++;
       end
+
+      // The round start sets the level, marks the round unfinished and closes the turn
       m_saved_quantum = round_quantum;
+      m_level = (round_index == 0) ? round_quantum : sp_ref::saturate(m_level + round_quantum);
       first = m_resume;
       start_turn = m_turn_open;
+      m_unfinished = 1'b1;
+      drive_level();
       whole = model_round(probe_round, finish_round, round_quantum);
-      m_unfinished = !whole;
       run_sweep(what, SweepSurplus, probe_round, finish_round, round_quantum, first,
                 timed && whole && m_room != 0);
-      check_results(what, 1'b1);
+      m_unfinished = !whole;
+      drive_level();
+      check_results(what, whole);
+      check_level_sums(what, 1'b0);
       check_image(what);
       if (round_stopped !== !whole) begin
         errors++;
         $error("%s: round stopped %b, expected %b", what, round_stopped, !whole);
       end
+      if (first_slot !== SlotW'(m_resume)) begin
+        errors++;
+        $error("%s: resume pointer at %0d, expected %0d", what, first_slot, m_resume);
+      end
       if (!whole) break;
     end
+    if (craft_steady) steady_left.push_back(m_room);
   endtask
 
   // Stimulus for a pass; the first one starts from scratch, later ones keep the state
@@ -1227,6 +1380,8 @@ module tb;
     end
     if (craft_rounds) craft_second_round();
     if (craft_extras != 0) craft_pending(craft_extras == 2);
+    if (craft_steady) steady_load(fresh);
+    if (craft_record) record_cut();
     @(negedge clk);
     for (int onu = 0; onu < NumOnu; onu++) begin
       ploam_armed[onu]   = m_armed[onu];
@@ -1303,6 +1458,81 @@ module tb;
       entry.state.rpt_age = '0;
       entry.state.poll_age = '0;
       entry.state.deficit = '0;
+      entry.stat[lane].valid = 1'b0;
+      entry.hint = '0;
+      image_tc[slot] = entry;
+    end
+  endfunction
+
+  // One T-CONT whose assured grant already meets G, and a few words of room after it, so that
+  // round 1 cuts it to a grant below G that its record still carries
+  function automatic void record_cut();
+    int lane;
+    int assured_words;
+    int left;
+    lane = (int'(pass_ctx.frame) + 1) % 2;
+    sched.min_grant = WordW'(pick(4, 20));
+    assured_words = int'(sched.min_grant) + pick(0, 3);
+    left = pick(1, int'(sched.min_grant) - 1);
+    overhead[0] = WordW'(5);
+    prefix = WordW'(FrameWords - 5 - assured_words - left);
+    m_turn_open = 1'b0;
+    m_unfinished = 1'b0;
+    m_armed[0] = 1'b0;
+    image_onu[0].live.active = 1'b1;
+    image_onu[0].live.profile = '0;
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      entry = image_tc[slot];
+      entry.live.valid = (slot == 0);
+      entry.live.onu = '0;
+      entry.live.src = SrcMonitor;
+      entry.live.hint_en = 1'b0;
+      entry.live.fixed_rate = '0;
+      entry.live.assured_rate = RateW'(256 * assured_words);
+      entry.live.max_words = WordW'(MaxWord);
+      entry.live.weight = WeightW'(1);
+      entry.state.demand = WordW'(500);
+      entry.state.rpt_age = '0;
+      entry.state.assured_frac = '0;
+      entry.stat[lane].valid = 1'b0;
+      entry.hint = '0;
+      image_tc[slot] = entry;
+    end
+  endfunction
+
+  // An overloaded population that stays the same from pass to pass, so that the level carried
+  // from one pass sizes the next: monitored T-CONTs with a fresh demand every pass, weights 1 to
+  // 16, maxima in nested groups, and no guarantee. Deficits, the level and any unfinished round
+  // carry over.
+  function automatic void steady_load(input bit fresh);
+    int lane;
+    lane = (int'(pass_ctx.frame) + 1) % 2;
+    prefix = '0;
+    sched.min_grant = WordW'(8);
+    for (int onu = 0; onu < NumOnu; onu++) begin
+      image_onu[onu].live.active = 1'b1;
+      if (fresh) image_onu[onu].live.profile = ProfileW'(onu % MaxProfiles);
+    end
+    for (int profile = 0; profile < MaxProfiles; profile++) begin
+      overhead[profile] = WordW'(4 + 2 * profile);
+    end
+    for (int slot = 0; slot < NumTcont; slot++) begin
+      tc_entry_t entry;
+      entry = image_tc[slot];
+      if (fresh) begin
+        entry.live.valid = 1'b1;
+        entry.live.onu = OnuW'(slot % NumOnu);
+        entry.live.weight = WeightW'(1 + slot % 16);
+        entry.live.max_words = (slot % 4 == 3) ? WordW'(MaxWord) : WordW'(6 << (slot % 4));
+        entry.state.deficit = '0;
+      end
+      entry.live.src = SrcMonitor;
+      entry.live.hint_en = 1'b0;
+      entry.live.fixed_rate = '0;
+      entry.live.assured_rate = '0;
+      entry.state.demand = WordW'(400);
+      entry.state.rpt_age = '0;
       entry.stat[lane].valid = 1'b0;
       entry.hint = '0;
       image_tc[slot] = entry;
@@ -1386,6 +1616,9 @@ module tb;
     passes = 24;
     demand_top = 500;
     craft_extras = 0;
+    craft_steady = 1'b0;
+    craft_record = 1'b0;
+    rule_hits = '{default: 0};
     void'($value$plusargs("PASSES=%d", passes));
 
     // The stage registers hold no data before the first slot, so the checks inside the
@@ -1421,6 +1654,12 @@ module tb;
     quantum = '0;
     first_slot = '0;
     turn_open = 1'b0;
+    unfinished = 1'b0;
+    level = '0;
+    level_finish = '0;
+    m_level = 0;
+    m_last_alloc_onu = -1;
+    m_last_alloc_slot = -2;
     m_turn_open = 1'b0;
     m_unfinished = 1'b0;
     m_saved_quantum = 0;
@@ -1456,9 +1695,22 @@ module tb;
           stall_percent  = (pass % 3 == 2) ? 30 : 0;
           intake_percent = (pass % 3 == 2) ? 30 : 0;
           craft_extras   = (pass % 6 == 1) ? 2 : 0;
+          craft_record   = (pass % 12 == 10);
           new_pass(pass == 0, chance(70));
           run_pass($sformatf("pass %0d", pass));
         end
+      end
+      "sweep_steady": begin
+        // The same overloaded population pass after pass, the rounds at the quanta the surplus
+        // unit would give them
+        craft_steady = 1'b1;
+        for (int pass = 0; pass < passes; pass++) begin
+          stall_percent  = (pass % 4 == 3) ? 25 : 0;
+          intake_percent = (pass % 4 == 3) ? 25 : 0;
+          new_pass(pass == 0, 1'b0);
+          run_pass($sformatf("steady pass %0d", pass));
+        end
+        $display("steady: words left after each pass %p", steady_left);
       end
       "sweep_abandon": begin
         new_pass(1'b1, 1'b0);
@@ -1480,8 +1732,15 @@ module tb;
              reach.probes, reach.hints_used, reach.charges);
     $display("reached: %0d shortfalls, %0d rounds, %0d later rounds, %0d early ends, %0d cuts",
              reach.shortfalls, reach.rounds, reach.later_rounds, reach.early_ends, reach.cuts);
-    $display("reached: %0d list heads taken from writes still in flight, %0d open turns served",
-             reach.bypass_hits, reach.open_turns);
+    $display("reached: %0d surplus grants right behind one to the same ONU, %0d open turns served",
+             reach.back_to_back, reach.open_turns);
+    $display("reached: %0d held visits, %0d cuts with a grant, %0d without, %0d held slots %s",
+             reach.held, reach.cut_grants, reach.cut_empty, reach.extras_held,
+             "owing extras to the next round");
+    $display("reached: %0d cuts below G granted on a record of at least G", reach.cut_on_record);
+    $display("reached: at the level, %0d candidates pass, %0d slots fall short, %0d %s, %0d %s",
+             reach.level_passing, reach.level_short, reach.level_finish_slots,
+             "slots at or past the resume pointer", reach.level_open_turns, "open turns");
     $display("reached: %0d finishing rounds, %0d slots passed over", reach.finishing_rounds,
              reach.passed_slots);
     $display("reached: extras %0d %s, %0d %s, %0d %s, %0d %s, %0d %s, %0d %s", reach.extras_fresh,
@@ -1491,7 +1750,9 @@ module tb;
              reach.extras_passed, "from passed-over slots", reach.extras_over_room,
              "fresh rounds with E above R");
     if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
-        reach.later_rounds == 0 || reach.bypass_hits == 0 || reach.open_turns == 0 ||
+        reach.later_rounds == 0 || reach.back_to_back == 0 || reach.open_turns == 0 ||
+        reach.held == 0 || reach.level_passing == 0 || reach.level_short == 0 ||
+        reach.level_finish_slots == 0 || reach.extras_held == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 ||
         (HasHints && reach.hints_used == 0) || reach.extras_fresh == 0 ||
         reach.extras_same_onu == 0 || reach.extras_opened_later == 0 || reach.extras_ploam == 0))
@@ -1499,7 +1760,16 @@ module tb;
       errors++;
       $error("sweep_basic missed a scenario");
     end
+    $display("reached: first fresh rounds stepped up %0d, down %0d, kept at L %0d, %s %0d",
+             rule_hits[0], rule_hits[1], rule_hits[2], "by the fallback", rule_hits[3]);
+    if (test == "sweep_steady" && (rule_hits[0] == 0 || rule_hits[1] == 0 ||
+        reach.level_finish_slots == 0 || reach.level_short == 0 || reach.later_rounds == 0)) begin
+      errors++;
+      $error("sweep_steady missed a scenario");
+    end
     if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0 ||
+        reach.cut_grants == 0 || reach.cut_empty == 0 || reach.level_open_turns == 0 ||
+        reach.cut_on_record == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 || reach.extras_passed == 0 ||
         reach.extras_over_room == 0)) begin
       errors++;
