@@ -718,7 +718,12 @@ the T-CONT's record in the map, not on the increment of one round.
     slot, its turn is open, and the surplus rounds end here: no further slot is visited and no
     further round runs. A cut leaves less than G plus one burst's extras unused.
 
-  The deficit becomes 0 when g equals D - x or M - x, and A - 256 * g otherwise.
+  The deficit becomes A - 256 * g, except that it is at most w * Q when g equals D - x or
+  M - x. The remainder of a T-CONT that its demand or maximum stops is kept up to one quantum,
+  because a T-CONT whose maximum is below G takes its whole maximum only every few frames, and
+  zeroing what it had gathered beyond it would hold it below its share. The cap keeps a T-CONT
+  that reaches its maximum every frame from banking more than one quantum. For the open-turn
+  slot, Q is the quantum of the finishing round.
 * Otherwise the deficit becomes 0.
 
 The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
