@@ -86,6 +86,8 @@ package sp_ref;
     longint unsigned allowance;
     longint unsigned words;
     longint unsigned grant;
+    longint unsigned rest;
+    bit whole;
 
     result = '{default: 0};
     if (!slot.eligible) return result;
@@ -122,11 +124,14 @@ package sp_ref;
       if (longint'(slot.words) + grant < min_grant) grant = 0;
     end
     result.alloc = grant > 0;
-    result.data  = int'(grant);
+    result.data = int'(grant);
 
-    if (grant == demand_left(slot) || grant == maximum_left(slot)) result.deficit = 0;
-    else result.deficit = int'(allowance - 256 * grant);
-    result.joins = demand_left(slot) > grant && maximum_left(slot) > grant;
+    // A T-CONT that takes the rest of its demand or maximum keeps at most one quantum
+    rest = allowance - 256 * grant;
+    whole = grant == demand_left(slot) || grant == maximum_left(slot);
+    if (whole && rest > longint'(slot.weight) * quantum) rest = longint'(slot.weight) * quantum;
+    result.deficit = int'(rest);
+    result.joins   = demand_left(slot) > grant && maximum_left(slot) > grant;
     return result;
   endfunction
 
