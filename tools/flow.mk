@@ -42,15 +42,8 @@ synth: lists
 	  sed 's/^/  /' $(BUILD)/synth/$$build/summary.txt; \
 	done
 
-ifeq ($(BLOCK),dba)
 # Equivalence and gate-level runs
 include tools/gate.mk
 
 # Layout
 include tools/pnr.mk
-else
-# Layout, equivalence and gate-level runs exist for the allocator only so far
-.PHONY: pnr equiv gate
-pnr equiv gate:
-	@echo "$@: not set up for BLOCK=$(BLOCK)" >&2; exit 1
-endif

@@ -4,16 +4,30 @@
 
 EQUIV_DIR    := $(BUILD)/equiv
 GATE_DIR     := $(BUILD)/gate
-EQUIV_BUILDS ?= sr co
+EQUIV_BUILDS ?= $(BUILDS)
 EQUIV_BUDGET ?= 1800
-GATE_TEST    ?= single_tcont
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 1800
 
 # Netlists under proof; point one at a routed netlist to prove that instead
-NETLIST_sr ?= $(EQUIV_DIR)/sr/in/$(TOP).v
-NETLIST_co ?= $(EQUIV_DIR)/co/in/$(TOP).v
-GATE_NETLIST ?= $(NETLIST_sr)
+NETLIST_sr   ?= $(EQUIV_DIR)/sr/in/$(TOP).v
+NETLIST_co   ?= $(EQUIV_DIR)/co/in/$(TOP).v
+NETLIST_usrx ?= $(EQUIV_DIR)/usrx/in/$(TOP).v
+
+# Gate-level testbenches of each block
+ifeq ($(BLOCK),usrx)
+GATE_TEST       ?= clean_fec
+GATE_NETLIST    ?= $(NETLIST_usrx)
+GATE_LIST_DIR   := dv/usrx/gate
+GATE_TEST_LIST  := tb_gate
+GATE_RESET_LIST := reset
+else
+GATE_TEST       ?= single_tcont
+GATE_NETLIST    ?= $(NETLIST_sr)
+GATE_LIST_DIR   := dv/gate
+GATE_TEST_LIST  := tb_gate_sr
+GATE_RESET_LIST := reset_sr
+endif
 
 STD_LIBS := $(addprefix $(LIB_DIR)/,\
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -25,7 +39,9 @@ MACRO_LIBS  := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(wildcard $(CELL_DIR)/empty.v)
 
-SYN_SOURCES := $(shell awk -f scripts/flist.awk rtl/olv_syn.f 2> /dev/null) syn/olv_dba.sdc tools/synth.tcl
+# The block's synthesis list, before expansion
+SYN_SOURCE_LIST := $(filter %_syn.f,$(FILE_LISTS))
+SYN_SOURCES     := $(shell awk -f scripts/flist.awk $(SYN_SOURCE_LIST) 2> /dev/null) $(SDC) tools/synth.tcl
 
 comma := ,
 yaml_list = [$(subst $() ,$(comma) ,$(foreach item,$(1),'$(item)'))]
@@ -34,9 +50,9 @@ yaml_list = [$(subst $() ,$(comma) ,$(foreach item,$(1),'$(item)'))]
 $(EQUIV_DIR)/%/in/$(TOP).v: $(SYN_SOURCES)
 	@rm -f $@
 	@mkdir -p $(@D)
-	@awk -v stubs='$(STUBS)' -f scripts/flist.awk rtl/olv_syn.f > $(EQUIV_DIR)/$*/olv_syn.f
+	@awk -v stubs='$(STUBS)' -f scripts/flist.awk $(SYN_SOURCE_LIST) > $(EQUIV_DIR)/$*/olv_syn.f
 	@echo "synth $* (with stages)"
-	@gatesyn tools/synth.tcl $(TOP) $(EQUIV_DIR)/$*/olv_syn.f syn/olv_dba.sdc $(@D) $(LIB_DIR) \
+	@gatesyn tools/synth.tcl $(TOP) $(EQUIV_DIR)/$*/olv_syn.f $(SDC) $(@D) $(LIB_DIR) \
 	  '$(MACROS)' "$(if $(filter co,$*),OLV_BUILD_CO)" $(JOBS) $(@D)/stages \
 	  > $(EQUIV_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(EQUIV_DIR)/$*/synth.log; rm -f $@; exit 1; }
@@ -53,6 +69,7 @@ $(EQUIV_DIR)/%/in/$(TOP).v: $(SYN_SOURCES)
 equiv: $(foreach build,$(EQUIV_BUILDS),$(EQUIV_DIR)/$(build)/in/$(TOP).v)
 	@for build in $(EQUIV_BUILDS); do \
 	  case $$build in sr) netlist='$(NETLIST_sr)';; co) netlist='$(NETLIST_co)';; \
+	    usrx) netlist='$(NETLIST_usrx)';; \
 	    *) echo "equiv: unknown build $$build" >&2; exit 1;; esac; \
 	  dir=$(EQUIV_DIR)/$$build; \
 	  test -s "$$netlist" || { echo "equiv $$build: no netlist $$netlist" >&2; exit 1; }; \
@@ -94,8 +111,8 @@ equiv: $(foreach build,$(EQUIV_BUILDS),$(EQUIV_DIR)/$(build)/in/$(TOP).v)
 	done
 	@echo "equiv: every netlist proved"
 
-# Gate-level runs of the sr netlist with the kit's cell models and our macro models, from unknown
-# state and without delays. olv_dba stands in around the renamed netlist module.
+# Gate-level runs of one netlist with the kit's cell models and our macro models, from unknown
+# state and without delays. A stand-in module of the top's name wraps the renamed netlist module.
 # The copy is made on every run, since GATE_NETLIST may name an older file than the last one
 $(GATE_DIR)/netlist.v: $(GATE_NETLIST) gate-force
 	@mkdir -p $(@D)
@@ -103,7 +120,7 @@ $(GATE_DIR)/netlist.v: $(GATE_NETLIST) gate-force
 	@sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $< > $@
 	@grep -q '^module $(TOP)_netlist\b' $@ || { echo "gate: no module $(TOP) in $<" >&2; rm -f $@; exit 1; }
 
-$(GATE_DIR)/%.f: dv/gate/%.f $(GATE_DIR)/netlist.v
+$(GATE_DIR)/%.f: $(GATE_LIST_DIR)/%.f $(GATE_DIR)/netlist.v
 	@test -n '$(CELL_MODELS)' || { echo "gate: no cell models under $(FLOW_HOME)" >&2; exit 1; }
 	@{ for model in $(CELL_MODELS); do echo "-v $$model"; done; \
 	   echo $(GATE_DIR)/netlist.v; \
@@ -111,7 +128,7 @@ $(GATE_DIR)/%.f: dv/gate/%.f $(GATE_DIR)/netlist.v
 
 GATE_SIM = timeout $(GATE_TIMEOUT) poppy sim -nospecify --timescale 1ns/10ps --seed $(GATE_SEED)
 
-gate-test: $(GATE_DIR)/tb_gate_sr.f
+gate-test: $(GATE_DIR)/$(GATE_TEST_LIST).f
 	@echo "gate: $(GATE_TEST) on $(GATE_NETLIST)"
 	@start=$$(date +%s); \
 	$(GATE_SIM) -f $< --top tb +TEST=$(GATE_TEST) > $(GATE_DIR)/$(GATE_TEST).log 2>&1; \
@@ -120,7 +137,7 @@ gate-test: $(GATE_DIR)/tb_gate_sr.f
 	echo "  exit $$status after $$(( $$(date +%s) - start )) s"; \
 	test $$status -eq 0 && grep -qx PASS $(GATE_DIR)/$(GATE_TEST).log
 
-gate-reset: $(GATE_DIR)/reset_sr.f
+gate-reset: $(GATE_DIR)/$(GATE_RESET_LIST).f
 	@echo "gate: reset check on $(GATE_NETLIST)"
 	@start=$$(date +%s); \
 	$(GATE_SIM) -f $< --top tb_reset > $(GATE_DIR)/reset.log 2>&1; \

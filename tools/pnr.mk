@@ -2,7 +2,18 @@
 
 FLOW_HOME  ?= /opt/orfs/flow
 PNR_TOOL   ?= $(shell command -v laypnr)
+
+# Settings and scripts of each block's layout
+ifeq ($(BLOCK),usrx)
+PNR_BUILD  ?= usrx
+PNR_CONFIG := syn/usrx/config.mk
+PNR_REPORT := syn/usrx/report.tcl
+else
 PNR_BUILD  ?= sr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_REPORT := syn/pnr/report.tcl
+endif
+
 PNR_DIR     = $(BUILD)/pnr/$(PNR_BUILD)
 PNR_WORK    = $(abspath $(PNR_DIR))
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(TOP)/base
@@ -14,7 +25,7 @@ PNR_NETLIST = $(abspath $(BUILD)/synth/$(PNR_BUILD)/$(TOP).v)
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -C $(PNR_WORK) \
   -f $(FLOW_HOME)/Makefile \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) \
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
@@ -31,7 +42,7 @@ pnr-flow: pnr-synth
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	@cp syn/olv_dba.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@start=$$(date +%s); \
 	$(PNR_FLOW) route > $(PNR_WORK)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_WORK)/flow.log; exit 1; }; \
@@ -40,11 +51,11 @@ pnr-flow: pnr-synth
 
 # Routed netlist and timing at both corners from the routed layout
 pnr-report: pnr-flow
-	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/$(PNR_REPORT) \
 	  > $(PNR_WORK)/report.log 2>&1 || { tail -30 $(PNR_WORK)/report.log; exit 1; }
 
 pnr-check: pnr-report
-	@tools/pnr_check.sh $(PNR_WORK)
+	@tools/pnr_check.sh $(PNR_WORK) $(SDC) $(TOP)
 
 # Routed netlist against the RTL, through the equivalence rule of gate.mk
 pnr-equiv: pnr-check

@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # Pass or fail of a laypnr run under the flow: routed nets, router DRC count, supply nets, slack
 #
-# tools/pnr_check.sh WORK_DIR [SDC]
+# tools/pnr_check.sh WORK_DIR [SDC [DESIGN]]
 
 set -u
 
 work=${1:?work folder}
 sdc=${2:-syn/olv_dba.sdc}
-logs=$work/logs/asap7/olv_dba/base
-reports=$work/reports/asap7/olv_dba/base
-results=$work/results/asap7/olv_dba/base
+design=${3:-olv_dba}
+logs=$work/logs/asap7/$design/base
+reports=$work/reports/asap7/$design/base
+results=$work/results/asap7/$design/base
 failed=0
 
 fail() {
@@ -49,7 +50,7 @@ if need_file "$reports/pnr_check_setup.rpt" && [[ -s $reports/pnr_check_setup.rp
   fail "constraint gaps in $reports/pnr_check_setup.rpt"
 fi
 
-need_file "$results/olv_dba_routed.v" && [[ ! -s $results/olv_dba_routed.v ]] && fail "empty routed netlist"
+need_file "$results/${design}_routed.v" && [[ ! -s $results/${design}_routed.v ]] && fail "empty routed netlist"
 
 # Summary written by the report step
 period=$(awk '/^set clk_period / { print $3 }' "$sdc")
