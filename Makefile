@@ -44,11 +44,12 @@ help:
 	@echo "             one test: make test VARIANT=sr|co|unit:LIST.f TEST=name SEED=n [ARGS=+plusargs]"
 	@echo "make elab    chip rules on both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth   synthesize both builds for ASAP7 at 311.04 MHz into $(BUILD)/synth/"
-	@echo "make pnr     place and route the sr build (PNR_BUILD=co for co) into $(BUILD)/pnr/,"
-	@echo "             then prove the routed netlist equal to the RTL"
-	@echo "make equiv   prove the synthesized netlists of both builds equal to the RTL"
-	@echo "             (NETLIST_sr=FILE or NETLIST_co=FILE for another netlist)"
-	@echo "make gate    run the sr netlist through one top-level test and a reset check from X"
+	@echo "make pnr     place and route one build into $(BUILD)/pnr/ (sr, or PNR_BUILD=co; the"
+	@echo "             receiver with BLOCK=usrx), then prove the routed netlist equal to the RTL"
+	@echo "make equiv   prove the block's synthesized netlists equal to the RTL (NETLIST_sr=FILE,"
+	@echo "             NETLIST_co=FILE or, with BLOCK=usrx, NETLIST_usrx=FILE for another netlist)"
+	@echo "make gate    run the block's netlist (sr for the allocator) through one top-level test"
+	@echo "             (GATE_TEST=name) and a reset check from X"
 	@echo "make mutants apply the planted faults of dv/mutants/table.tsv and run their tests or proofs"
 	@echo "make coverage line and branch coverage of rtl/ over $(REGRESS) into $(BUILD)/coverage/"
 	@echo "make formal  run every proof under dv/formal/ into $(BUILD)/formal/"
@@ -95,14 +96,21 @@ header-check:
 
 .PHONY: coverage formal
 
-# Coverage and proofs exist for the allocator only so far
-coverage: block-list
-	@test $(BLOCK) = dba || { echo "coverage: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
-	@scripts/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(BLOCK_LIST)
+# The receiver's runs have folders of their own, so both blocks can run side by side. Its
+# testbenches build at -O1, which takes seconds where the default took minutes.
+COVERAGE_dba  := --build $(BUILD)/coverage
+COVERAGE_usrx := --build $(BUILD)/coverage_usrx --sources rtl/usrx/olv_usrx.f \
+  --exclusions dv/usrx/coverage/exclusions --opt -O1 --cover-all
+FORMAL_dba    := --build $(BUILD)/formal
+FORMAL_usrx   := --build $(BUILD)/formal_usrx --root dv/usrx/formal
 
+coverage: block-list
+	@scripts/coverage.sh $(COVERAGE_$(BLOCK)) --jobs $(JOBS) --list $(BLOCK_LIST)
+
+# A receiver proof has ten minutes, twice what each took on one idle core
 formal:
-	@test $(BLOCK) = dba || { echo "formal: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
-	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
+	@$(if $(filter usrx,$(BLOCK)),FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-600}) \
+	  dv/formal/run.sh $(FORMAL_$(BLOCK)) --jobs $(JOBS)
 
 .PHONY: mutants
 
