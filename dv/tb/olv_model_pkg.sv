@@ -1347,6 +1347,7 @@ package olv_model_pkg;
         int candidate = candidate_of(slot, allowance);
         int extras = extras_of(slot);
         int words;
+        int rest;
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
@@ -1369,8 +1370,12 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        if (words == demand - granted || words == max_words - granted) slot_state[slot].deficit = 0;
-        else slot_state[slot].deficit = allowance - FractionScale * words;
+        // A T-CONT that its demand or maximum stops keeps at most one quantum, so one capped
+        // below the minimum grant is not held under its share
+        rest = allowance - FractionScale * words;
+        if (words == demand - granted || words == max_words - granted)
+          rest = min2(rest, allowance_of(0, conf.weight, quantum));
+        slot_state[slot].deficit = rest;
       end else slot_state[slot].deficit = 0;
     endfunction
 

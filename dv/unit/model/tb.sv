@@ -147,11 +147,13 @@ module tb;
     expect_value("report deadline misses", model.counter(CntDeadlineMiss), 1);
     expect_value("report fallbacks", model.counter(CntFallback), 1);
 
-    // Demand 420 and 420 data words granted, no deficit
+    // Demand 420 and 420 data words granted. Map 103 left a deficit of
+    // Q - 256 * 300, and map 104 at Q = L saturates the allowance at
+    // 2^24 - 1; taking the whole demand keeps at most one quantum, Q.
     model.read_tcont(1029, read_back, found);
     expect_value("report read found", found, 1);
     expect_value("report read demand and grant", read_back[8], 420 | (420 << 16));
-    expect_value("report read deficit", read_back[9], 0);
+    expect_value("report read deficit", read_back[9], 256 * 38689);
     expect_value("report read live identity", read_back[4],
                  1029 | (3 << 16) | (1 << 24) | (1 << 27));
 
@@ -751,7 +753,8 @@ module tb;
     // only one in W. At L = 330,921 it reaches 1293 of its 1707, so F = 1293,
     // E_L = 21, W_L = 1 and the step up gives Q = 330,921 + 256 * 2586 =
     // 992,937. The finishing round at 330,836 finds no open slot from P = 10
-    // on, and the fresh round gives slot 9 the rest of its demand.
+    // on, and the fresh round gives slot 9 the rest of its demand, keeping
+    // 168 + 992,937 - 256 * 1707 = 556,113, below one quantum.
     model.strobe(4, OutcomeNormal);
     expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1708, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
@@ -766,7 +769,7 @@ module tb;
     expect_value("cut renewed slot", read_back[8], 0);
     expect_value("cut renewed deficit", read_back[9], 0);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 5", read_back[9], 0);
+    expect_value("cut deficit 5", read_back[9], 556113);
   endtask
 
   // The worked example of the specification at full size: 1,000 T-CONTs capped at 10 words and
