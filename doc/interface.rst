@@ -718,13 +718,15 @@ the T-CONT's record in the map, not on the increment of one round.
     slot, its turn is open, and the surplus rounds end here: no further slot is visited and no
     further round runs. A cut leaves less than G plus one burst's extras unused.
 
-  The deficit becomes A - 256 * g, except that it is at most w * Q when g equals D - x or
-  M - x. The remainder of a T-CONT that its demand or maximum stops is kept up to one quantum,
-  because a T-CONT whose maximum is below G takes its whole maximum only every few frames, and
-  zeroing what it had gathered beyond it would hold it below its share. The cap keeps a T-CONT
-  that reaches its maximum every frame from banking more than one quantum. For the open-turn
-  slot, Q is the quantum of the finishing round.
-* Otherwise the deficit becomes 0.
+  The deficit becomes A - 256 * g when g is below both D - x and M - x. When g equals D - x or
+  M - x (the grant takes the whole remaining demand or maximum), the deficit becomes 0 if
+  x + g >= G, and the lesser of A - 256 * g and 256 * g otherwise. A T-CONT whose record stays
+  below G in this way can take its whole maximum only every few frames, so it keeps what it
+  gathered beyond its grant, up to one more such grant, and zeroing it would hold the T-CONT
+  below its share.
+* Otherwise the deficit is kept, or becomes 0 when the weight is 0. A slot that its demand or
+  maximum has stopped keeps what it is owed, which the rules above bound by one grant of G or
+  one whole remaining maximum.
 
 The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
 unless that happened at slot N-1, with P on the slot after the last allocation. The turn is open
@@ -756,7 +758,10 @@ For every slot that joins W, the assured sweep gathers six sums in slot order:
   or past P when a round is unfinished with quantum Q_f, except for the slot at P when its turn is
   open. So c_L is what the slot would take by the end of the first fresh round if that round's
   quantum were L.
-* F, the sum of c_L over the slots whose c_L passes the minimum-grant test.
+* F, in 1/256 of a word, the sum over the slots whose c_L passes the minimum-grant test of
+  min(A_L, 256 * min(D - x, M - x)). A slot that level L leaves short adds its allowance with its
+  fraction, so that the step below does not overshoot the room by the whole-word rounding of
+  every such slot.
 * E_L, the extras, counted as for E, of only the slots whose c_L passes the test (the overhead of
   an ONU once, for its first such slot).
 * W_L, the sum of the weights of the slots with c_L below both D - x and M - x, whom level L
@@ -765,12 +770,13 @@ For every slot that joins W, the assured sweep gathers six sums in slot order:
 E and E_L saturate at 65,535. W, W_L, S and F are kept in full. With R as the assured sweep left
 it, the quantum of the first fresh round is:
 
-* L + floor(256 * (R - E_L - F) / W_L) when L > 0, W_L > 0 and E_L + F <= R (a step up);
-* L - ceil(256 * (E_L + F - R) / W_L), floored at 0, when L > 0, W_L > 0 and E_L + F > R (a step
-  down);
-* L when L > 0, W_L = 0 and E_L + F <= R;
-* otherwise (L = 0, or W_L = 0 and E_L + F > R) floor((256 * (R - E) - S) / W), floored at 0,
-  or 0 when W = 0.
+* L + floor((256 * (R - E_L) - F) / W_L) when L > 0, W_L > 0 and 256 * E_L + F <= 256 * R (a
+  step up);
+* L - ceil((F - 256 * (R - E_L)) / W_L), floored at 0, when L > 0, W_L > 0 and
+  256 * E_L + F > 256 * R (a step down);
+* L when L > 0, W_L = 0 and 256 * E_L + F <= 256 * R;
+* otherwise (L = 0, or W_L = 0 and 256 * E_L + F > 256 * R) floor((256 * (R - E) - S) / W),
+  floored at 0, or 0 when W = 0.
 
 The words granted as a function of the quantum are concave, so both steps land at or below the
 room, apart from whole-word rounding, which the cut absorbs. The first fresh round has this
@@ -792,22 +798,27 @@ Example
 ^^^^^^^
 
 Take 1,024 backlogged slots of weight 1 with no guarantee, slots 0 to 999 with a maximum of 10
-words and slots 1,000 to 1,023 uncapped, 256 bursts of 40 overhead words and a DBRu each, G = 16 and F = 38,880.
+words and slots 1,000 to 1,023 uncapped, 256 bursts of 40 overhead words and a DBRu each,
+G = 16 and F = 38,880.
 
 The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
-Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words, and an
+Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and,
+because its record stays below G, keeps a deficit of 2,560 (one more grant of 10 words). An
 uncapped one takes 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000
 on the capped slots and 624 on the others, and leaves R = 16,992 with W = 24 and E = 0. Round 2
 has Q = floor(256 * 16,992 / 24) = 181,248 (708 words), every uncapped slot takes 708 and keeps
 its deficit of 248, and the frame is full at slot N-1, so the round is finished. L is now
 188,152.
 
-In the second map the assured sweep finds, at level L, the capped slots at their maximum and the
-uncapped ones at c_L = floor((248 + 188,152) / 256) = 735. So F = 10,000 + 24 * 735 = 27,640,
-E_L = 11,264 and W_L = 24. E_L + F exceeds R by 24, and the step down gives
-Q = 188,152 - ceil(256 * 24 / 24) = 187,896. Round 1 grants 10 words to each capped slot and 734
-to each uncapped one (deficit 240), and fills the frame exactly in one round. In the third map
-E_L + F equals R, and the quantum stays at L.
+In the second map the assured sweep finds, at level L, the capped slots at their maximum (c_L =
+10, adding 2,560 each to F) and the uncapped ones short at A_L = 248 + 188,152 = 188,400. So
+F = 2,560,000 + 24 * 188,400 = 7,081,600, E_L = 11,264 and W_L = 24. F exceeds
+256 * (R - E_L) = 7,069,696 by 11,904, and the step down gives
+Q = 188,152 - ceil(11,904 / 24) = 187,656. Round 1 grants 10 words to each capped slot and
+floor(187,904 / 256) = 734 to each uncapped one, which leaves no fraction, and fills the frame
+exactly in one round. In the third map F = 2,560,000 + 24 * 187,656 is 5,952 below
+256 * (R - E_L), the step up gives Q = 187,904, and from the fourth map on F meets the room
+exactly and the quantum stays at L = 187,904.
 
 Fairness and fill
 ^^^^^^^^^^^^^^^^^
