@@ -725,8 +725,8 @@ the T-CONT's record in the map, not on the increment of one round.
   gathered beyond its grant, up to one more such grant, and zeroing it would hold the T-CONT
   below its share.
 * Otherwise the deficit is kept, or becomes 0 when the weight is 0. A slot that its demand or
-  maximum has stopped keeps what it is owed, which the rules above bound by one grant of G or
-  one whole remaining maximum.
+  maximum has stopped keeps what it is owed, which the rules above bound by a fraction of a
+  word, a grant held below G, or what a cut left of one round's allowance.
 
 The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
 unless that happened at slot N-1, with P on the slot after the last allocation. The turn is open
