@@ -14,7 +14,6 @@ package olv_usrx_model_pkg;
 
   localparam int NumCounters = 19;
   localparam int NumOnuCounters = 4;
-  localparam int CounterMax = 32'hffff_ffff;
 
   typedef enum int {
     CntBursts,
@@ -66,6 +65,53 @@ package olv_usrx_model_pkg;
     usrx_status_t record;
     longint       cycle;
   } exp_status_t;
+
+  // Observations for the testbench's covergroups, drained by the environment every cycle
+  typedef enum int {
+    PhyMatchedStart,
+    PhyMatchedLost,
+    PhyUndescribedStart,
+    PhyUndescribedLost
+  } phy_event_e;
+
+  typedef enum int {
+    PloamStored,
+    PloamDroppedFull,
+    PloamDroppedCut
+  } ploam_fate_e;
+
+  // A codeword decoded whole: its place in the burst and its data words
+  typedef struct {
+    int index;
+    int data_words;
+    bit last;
+  } seen_codeword_t;
+
+  // A header as it reached the HEC decoder; position is its first word among the data words
+  typedef struct {
+    bit          xgem;
+    int          position;
+    logic [63:0] received;
+    int          corrected;
+  } seen_header_t;
+
+  // A delineated frame; spans is 0 without FEC, 1 inside one codeword and 2 across several
+  typedef struct {
+    bit idle;
+    int spans;
+    bit failed;
+    bit cut;
+  } seen_frame_t;
+
+  typedef struct {
+    bit            fec;
+    usrx_outcome_e outcome;
+  } seen_burst_t;
+
+  typedef struct {
+    phy_event_e kind;
+    bit         cut;
+  } seen_event_t;
 
   // records counts the status records up to the burst's last one
   typedef struct {
@@ -136,20 +182,34 @@ package olv_usrx_model_pkg;
     longint unsigned onu_counters[][NumOnuCounters];
     logic [7:0] irq_causes;
 
+    longint unsigned counter_max;
+
     // Codeword totals for the measured figures
     longint cw_corrected_total;
     longint cw_failed_total;
     longint bursts_received;
 
+    // Coverage observations, kept across a reset until the environment takes them
+    seen_codeword_t seen_codewords[$];
+    seen_header_t seen_headers[$];
+    seen_frame_t seen_frames[$];
+    seen_burst_t seen_bursts[$];
+    seen_event_t seen_events[$];
+    int ploam_cuts;
+
+    // Data words of failed codewords, of the burst being parsed
+    bit word_failed[$];
+
     function new(usrx_config_t config_value);
       config_ = config_value;
+      counter_max = (longint'(1) << config_value.counter_w) - 1;
       onu_counters = new[config_value.num_onu];
       hard_reset();
     endfunction
 
     function void bump(counter_e index, longint unsigned amount = 1);
       counters[index] += amount;
-      if (counters[index] > CounterMax) counters[index] = CounterMax;
+      if (counters[index] > counter_max) counters[index] = counter_max;
     endfunction
 
     function void clear_counters();
@@ -222,6 +282,8 @@ package olv_usrx_model_pkg;
     endfunction
 
     function void take_event(usrx_phy_t phy, longint cycle);
+      seen_event_t seen;
+      seen.cut = line_state == LineReceiving;
       if (line_state == LineReceiving) finish_burst(1, cycle);
       line_state = LineExcess;
 
@@ -233,8 +295,10 @@ package olv_usrx_model_pkg;
       if (waiting.size() > 0 && waiting[0].frame() == phy.frame &&
           waiting[0].start_time() == phy.start_time) begin
         if (phy.lost) begin
+          seen.kind = PhyMatchedLost;
           retire_burst(waiting.pop_front(), OutcomeLost, cycle);
         end else begin
+          seen.kind = PhyMatchedStart;
           current = waiting.pop_front();
           line_state = LineReceiving;
           line_length = current.line_words();
@@ -242,10 +306,12 @@ package olv_usrx_model_pkg;
           line_cycles.delete();
         end
       end else begin
+        seen.kind = phy.lost ? PhyUndescribedLost : PhyUndescribedStart;
         bump(CntUndescribed);
         irq_causes[IrqUndescribed] = 1;
         if (phy.start) line_state = LineUndescribed;
       end
+      seen_events.push_back(seen);
     endfunction
 
     function usrx_status_t empty_record(usrx_desc_t desc);
@@ -274,6 +340,7 @@ package olv_usrx_model_pkg;
     function void retire_burst(usrx_burst burst, usrx_outcome_e outcome, longint cycle);
       foreach (burst.desc[i]) push_record(empty_record(burst.desc[i]), cycle);
       exp_report.push_back('{base_report(burst, outcome), cycle, records_predicted});
+      seen_bursts.push_back('{burst.desc[0].fec, outcome});
       bump(outcome == OutcomeLost ? CntLost : CntMissed);
       irq_causes[IrqLostMissed] = 1;
     endfunction
@@ -290,10 +357,14 @@ package olv_usrx_model_pkg;
       data.delete();
       damaged.delete();
       data_cycles.delete();
+      word_failed.delete();
       if (!current.desc[0].fec) begin
         data = line_words;
         data_cycles = line_cycles;
-        foreach (data[i]) damaged.push_back(0);
+        foreach (data[i]) begin
+          damaged.push_back(0);
+          word_failed.push_back(0);
+        end
         return;
       end
 
@@ -303,6 +374,7 @@ package olv_usrx_model_pkg;
         if (offset + cw_data + ParityPerCw <= received) begin
           codeword = line_words[offset:offset+cw_data+ParityPerCw-1];
           ok = rs_decode(codeword, symbols);
+          seen_codewords.push_back('{first / DataPerCw, cw_data, first + cw_data == total_data});
           report.cw_count++;
           if (ok) begin
             if (symbols > 0) report.cw_corrected++;
@@ -313,6 +385,7 @@ package olv_usrx_model_pkg;
           for (int i = 0; i < cw_data; i++) begin
             data.push_back(codeword[i]);
             damaged.push_back(!ok);
+            word_failed.push_back(!ok);
             data_cycles.push_back(line_cycles[offset+i]);
           end
         end else begin
@@ -320,6 +393,7 @@ package olv_usrx_model_pkg;
           for (int i = offset; i < received && i < offset + cw_data; i++) begin
             data.push_back(line_words[i]);
             damaged.push_back(1);
+            word_failed.push_back(0);
             data_cycles.push_back(line_cycles[i]);
           end
           break;
@@ -347,6 +421,7 @@ package olv_usrx_model_pkg;
 
       // FS header
       header_ok = hec_decode({32'd0, data[0]}, FsHeaderW, header, flipped);
+      seen_headers.push_back('{0, 0, {32'd0, data[0]}, header_ok ? flipped : -1});
       if (!header_ok || header[31:22] != current.desc[0].onu_id) begin
         report.outcome = header_ok ? OutcomeOnuMismatch : OutcomeHeaderFail;
         report.ind = header_ok ? header[21:13] : '0;
@@ -373,6 +448,7 @@ package olv_usrx_model_pkg;
           // Cut short: dropped and counted once, but only if at least one word came
           bump(CntPloamDropped);
           irq_causes[IrqPloamDropped] = 1;
+          ploam_cuts++;
         end
         position += MessageWords;
       end
@@ -423,14 +499,17 @@ package olv_usrx_model_pkg;
       int frame_words, payload_received, flipped;
       logic [63:0] header;
       logic [PliW-1:0] pli;
-      bit err, cut;
+      bit err, cut, header_ok;
       usrx_frame_t beat;
 
       if (received > length) received = length;
       while (length - position >= HeaderWords && position + HeaderWords <= received) begin
-        if (!hec_decode(
-                {data[first+position], data[first+position+1]}, XgemHeaderW, header, flipped
-            )) begin
+        header_ok = hec_decode({data[first+position], data[first+position+1]}, XgemHeaderW, header,
+                               flipped);
+        seen_headers.push_back('{1, first + position,
+                               {data[first+position], data[first+position+1]},
+                               header_ok ? flipped : -1});
+        if (!header_ok) begin
           report.hec_failures++;
           bump(CntHecFailed);
           bump(CntDelineationLosses);
@@ -455,16 +534,19 @@ package olv_usrx_model_pkg;
           break;
         end
 
-        if (header[47:32] == idle_port) begin
-          position += frame_words;
-          continue;
-        end
-
-        // Frame passed on, maybe cut short
+        // Frame passed on or consumed, maybe cut short
         payload_received = received - position - HeaderWords;
         if (payload_received > frame_words - HeaderWords)
           payload_received = frame_words - HeaderWords;
         cut = payload_received < frame_words - HeaderWords;
+        seen_frames.push_back(
+            frame_seen(
+            first + position, HeaderWords + payload_received, header[47:32] == idle_port, cut));
+
+        if (header[47:32] == idle_port) begin
+          position += frame_words;
+          continue;
+        end
         err = damaged[first+position] | damaged[first+position+1];
         for (int i = 0; i < payload_received; i++) err |= damaged[first+position+2+i];
         words += HeaderWords + payload_received;
@@ -508,8 +590,22 @@ package olv_usrx_model_pkg;
       return words;
     endfunction
 
+    // Codewords and failed words under a frame's received words
+    function seen_frame_t frame_seen(int first, int words, bit idle, bit cut);
+      seen_frame_t seen;
+      seen.idle = idle;
+      seen.cut = cut;
+      seen.failed = 0;
+      for (int i = first; i < first + words; i++) seen.failed |= word_failed[i];
+      seen.spans = 0;
+      if (current.desc[0].fec)
+        seen.spans = (first / DataPerCw == (first + words - 1) / DataPerCw) ? 1 : 2;
+      return seen;
+    endfunction
+
     function void close_report(usrx_report_t report, longint cycle);
       exp_report.push_back('{report, cycle, records_predicted});
+      seen_bursts.push_back('{current.desc[0].fec, report.outcome});
       cw_corrected_total += report.cw_corrected;
       cw_failed_total += report.cw_failed;
 
@@ -539,7 +635,7 @@ package olv_usrx_model_pkg;
 
     function void onu_add(int onu, int index, longint unsigned amount);
       onu_counters[onu][index] += amount;
-      if (onu_counters[onu][index] > CounterMax) onu_counters[onu][index] = CounterMax;
+      if (onu_counters[onu][index] > counter_max) onu_counters[onu][index] = counter_max;
     endfunction
 
     // The scoreboard tells the model whether the block stored or dropped each message
