@@ -12,6 +12,7 @@ package olv_usrx_env_pkg;
   localparam int MinStartGap = 6;
   localparam int StallLimit = 3000;
   localparam int ParseSlack = 8;
+  localparam int MinBurstWords = 11;
 
   typedef enum int {
     EventStart,
@@ -38,6 +39,11 @@ package olv_usrx_env_pkg;
     int header_positions[$];
     int header_limits[$];
     int dbru_positions[$];
+
+    // Data and line as sealed, before channel faults, and the bits flipped in headers before that
+    logic [WordW-1:0] sealed_data[$];
+    logic [WordW-1:0] sealed_line[$];
+    logic [WordW-1:0] header_faults[int];
 
     event_e kind = EventStart;
     bit push = 1;
@@ -185,9 +191,11 @@ package olv_usrx_env_pkg;
       logic [WordW-1:0] chunk[$];
       foreach (plan.data[i]) bip ^= plan.data[i];
       plan.data.push_back(bip);
+      plan.sealed_data = plan.data;
       plan.line.delete();
       if (!plan.fec()) begin
         plan.line = plan.data;
+        plan.sealed_line = plan.line;
         return;
       end
       for (int first = 0; first < plan.data.size(); first += DataPerCw) begin
@@ -195,6 +203,13 @@ package olv_usrx_env_pkg;
                                   plan.data.size() : first + DataPerCw) - 1];
         plan.line = {plan.line, chunk, rs_encode(chunk)};
       end
+      plan.sealed_line = plan.line;
+    endfunction
+
+    function void fault(usrx_plan plan, int position, logic [WordW-1:0] mask);
+      if (!plan.header_faults.exists(position)) plan.header_faults[position] = '0;
+      plan.header_faults[position] ^= mask;
+      plan.data[position] ^= mask;
     endfunction
 
     function usrx_plan sealed_burst(int onu, bit fec, bit ploam, int grants[$], bit dbru[$]);
@@ -211,12 +226,13 @@ package olv_usrx_env_pkg;
         bit_index = $urandom_range(FsHeaderW - 1, 0);
         if (!(bit_index inside {positions})) positions.push_back(bit_index);
       end
-      foreach (positions[i]) plan.data[0][positions[i]] ^= 1'b1;
+      foreach (positions[i]) fault(plan, 0, 32'd1 << positions[i]);
     endfunction
 
     function void wrong_onu(usrx_plan plan);
       logic [OnuIdW-1:0] onu = plan.desc[0].onu_id + OnuIdW'($urandom_range(1023, 1));
       plan.data[0] = 32'(hec_encode({32'd0, onu, plan.data[0][21:13], 13'd0}, FsHeaderW));
+      plan.header_faults.delete(0);
     endfunction
 
     function void flip_xgem_header(usrx_plan plan, int index, int bits);
@@ -228,8 +244,8 @@ package olv_usrx_env_pkg;
       end
       word = plan.header_positions[index];
       foreach (positions[i])
-      if (positions[i] >= 32) plan.data[word][positions[i]-32] ^= 1'b1;
-      else plan.data[word+1][positions[i]] ^= 1'b1;
+      if (positions[i] >= 32) fault(plan, word, 32'd1 << (positions[i] - 32));
+      else fault(plan, word + 1, 32'd1 << positions[i]);
     endfunction
 
     // A header whose frame runs past its allocation
@@ -243,6 +259,8 @@ package olv_usrx_env_pkg;
       header = hec_encode(header, XgemHeaderW);
       plan.data[word] = header[63:32];
       plan.data[word+1] = header[31:0];
+      plan.header_faults.delete(word);
+      plan.header_faults.delete(word + 1);
     endfunction
 
     function void bad_crc(usrx_plan plan, int index);
@@ -291,9 +309,14 @@ package olv_usrx_env_pkg;
       return plan.fec() ? (plan.data.size() + DataPerCw - 1) / DataPerCw : 0;
     endfunction
 
+    // Indices drawn first, so that the compound assignment reads and writes one bit
     function void line_bit_errors(usrx_plan plan, int count);
-      repeat (count)
-      plan.line[$urandom_range(plan.line.size()-1, 0)][$urandom_range(31, 0)] ^= 1'b1;
+      int word, bit_index;
+      repeat (count) begin
+        word = $urandom_range(plan.line.size() - 1, 0);
+        bit_index = $urandom_range(31, 0);
+        plan.line[word][bit_index] ^= 1'b1;
+      end
     endfunction
 
     // An event for a key nobody pushed: random words, no descriptors
@@ -315,7 +338,37 @@ package olv_usrx_env_pkg;
     logic              err;
     longint            last_cycle;
     bit                framing_ok;
+    int                stalled;
   } seen_ploam_t;
+
+  // Samples for the testbench's covergroups; region is 1 for errors in data symbols only, 2 for
+  // parity symbols only, 0 otherwise
+  typedef struct {
+    int errors;
+    int region;
+  } cover_codeword_t;
+
+  typedef struct {
+    bit xgem;
+    int flips;
+    int corrected;
+  } cover_header_t;
+
+  typedef struct {
+    ploam_fate_e fate;
+    int          stalled;
+  } cover_ploam_t;
+
+  typedef struct {
+    int gap;
+    int run;
+  } cover_gap_t;
+
+  typedef enum int {
+    ResetIdle,
+    ResetDraining,
+    ResetReceiving
+  } reset_phase_e;
 
   class usrx_env;
     virtual olv_usrx_if vif;
@@ -357,6 +410,7 @@ package olv_usrx_env_pkg;
     longint ploam_matched;
     longint ploam_dropped_seen;
     longint last_output_cycle;
+    longint last_report_cycle;
     longint start_cycles[$];
     longint sof_cycles[$];
     longint words_sent;
@@ -384,6 +438,23 @@ package olv_usrx_env_pkg;
     // Hold checks of the valid/ready ports
     bit pl_waiting;
     usrx_ploam_t pl_held;
+    int ploam_stall;
+
+    // Functional coverage: the plan on the line and the samples the testbench takes
+    usrx_plan line_plan;
+    usrx_plan matched_plan;
+    int idle_cycles;
+    int burst_words;
+    int minimum_run;
+    cover_codeword_t cover_codewords[$];
+    int cover_last_codewords[$];
+    cover_header_t cover_headers[$];
+    seen_frame_t cover_frames[$];
+    seen_burst_t cover_bursts[$];
+    seen_event_t cover_events[$];
+    cover_ploam_t cover_ploams[$];
+    cover_gap_t cover_gaps[$];
+    reset_phase_e cover_resets[$];
 
     // APB
     semaphore apb_lock;
@@ -482,7 +553,8 @@ package olv_usrx_env_pkg;
 
     function void sample ();
       usrx_phy_t phy;
-      bit push;
+      bit push, matched, access;
+      usrx_plan receiving_plan = matched_plan;
       cycle++;
 
       if (!vif.rst_n) begin
@@ -512,7 +584,8 @@ package olv_usrx_env_pkg;
             ));
       end
       if (!active) begin
-        pl_waiting = 0;
+        pl_waiting  = 0;
+        ploam_stall = 0;
         return;
       end
       if (!was_active) begin
@@ -546,13 +619,21 @@ package olv_usrx_env_pkg;
         if (first_word_cycle == 0) first_word_cycle = cycle;
         last_word_cycle = cycle;
       end
+      sample_gap(phy);
+
+      // A cause set in the cycle of its W1C write stays set, so the write goes first. A counter
+      // event in the cycle of a CTRL clear is lost, so that write goes after the step.
+      access = vif.psel && vif.penable && vif.pready;
+      if (access) last_apb_cycle = cycle;
+      if (access && vif.pwrite && vif.paddr == RegIrqStatus) model.apb_write(vif.paddr, vif.pwdata);
       model.step(phy, push, vif.desc, cycle);
+      matched = phy.start && model.seen_events.size() > 0 &&
+          model.seen_events[$].kind == PhyMatchedStart;
+      take_cover(receiving_plan);
+      if (matched) matched_plan = plan_on_line(phy);
       if (trace && phy.start) trace_start();
 
-      if (vif.psel && vif.penable && vif.pready) begin
-        last_apb_cycle = cycle;
-        if (vif.pwrite) model.apb_write(vif.paddr, vif.pwdata);
-      end
+      if (access && vif.pwrite && vif.paddr != RegIrqStatus) model.apb_write(vif.paddr, vif.pwdata);
 
       compare();
     endfunction
@@ -605,6 +686,7 @@ package olv_usrx_env_pkg;
         seen_report.push_back(vif.br);
         seen_report_records.push_back(records_seen);
         last_output_cycle = cycle;
+        last_report_cycle = cycle;
         if (log_counters) log_report(vif.br);
       end
       if (vif.xg_valid) begin
@@ -618,6 +700,7 @@ package olv_usrx_env_pkg;
       word = vif.pl;
       if (pl_waiting) check(vif.pl_valid && word == pl_held, "pl_* changed before it was taken");
       pl_waiting = vif.pl_valid && !vif.pl_ready;
+      if (pl_waiting) ploam_stall++;
       pl_held = word;
       if (vif.pl_valid && vif.pl_ready) begin
         last_output_cycle = cycle;
@@ -636,6 +719,8 @@ package olv_usrx_env_pkg;
         if (word.last || ploam_partial.words.size() >= MessageWords) begin
           check(ploam_partial.framing_ok, "PLOAMu message framing: pl_first, pl_last or 12 words");
           ploam_partial.last_cycle = cycle;
+          ploam_partial.stalled = ploam_stall;
+          ploam_stall = 0;
           seen_ploam.push_back(ploam_partial);
           ploam_open = 0;
         end
@@ -868,6 +953,7 @@ package olv_usrx_env_pkg;
               occupied,
               config_.ploam_depth
               ));
+      cover_ploams.push_back('{PloamDroppedFull, 0});
       model.ploam_outcome(0);
     endfunction
 
@@ -893,14 +979,103 @@ package olv_usrx_env_pkg;
       repeat (found) ploam_dropped(model.exp_ploam.pop_front());
       void'(model.exp_ploam.pop_front());
       stored_pop_cycles.push_back(seen.last_cycle);
+      cover_ploams.push_back('{PloamStored, seen.stalled});
       model.ploam_outcome(1);
       ploam_matched++;
       return 1;
     endfunction
 
+    // Start gaps and runs of minimum bursts at the minimum gap
+    function void sample_gap(usrx_phy_t phy);
+      if (phy.start) begin
+        if (idle_cycles == MinStartGap && burst_words > 0 && burst_words <= MinBurstWords)
+          minimum_run++;
+        else minimum_run = 0;
+        cover_gaps.push_back('{idle_cycles, minimum_run});
+        burst_words = 0;
+      end
+      if (phy.valid) begin
+        burst_words++;
+        idle_cycles = 0;
+      end else begin
+        idle_cycles++;
+      end
+    endfunction
+
+    // The plan whose start the model matched, if the driver put it on the line
+    function usrx_plan plan_on_line(usrx_phy_t phy);
+      if (line_plan == null || line_plan.sealed_line.size() == 0) return null;
+      if (line_plan.frame != phy.frame || line_plan.start_time != phy.start_time) return null;
+      return line_plan;
+    endfunction
+
+    // Model observations into covergroup samples. Error counts come from the plan: the line as
+    // sent against the line as sealed, and the header bits against their content before faults.
+    function void take_cover(usrx_plan plan);
+      while (model.seen_codewords.size() > 0) begin
+        seen_codeword_t codeword = model.seen_codewords.pop_front();
+        if (codeword.last) cover_last_codewords.push_back(codeword.data_words);
+        if (plan != null) cover_codewords.push_back(codeword_errors(plan, codeword));
+      end
+      while (model.seen_headers.size() > 0) begin
+        seen_header_t header = model.seen_headers.pop_front();
+        if (plan != null)
+          cover_headers.push_back('{header.xgem, header_flips(plan, header), header.corrected});
+      end
+      while (model.seen_frames.size() > 0) cover_frames.push_back(model.seen_frames.pop_front());
+      while (model.seen_bursts.size() > 0) cover_bursts.push_back(model.seen_bursts.pop_front());
+      while (model.seen_events.size() > 0) cover_events.push_back(model.seen_events.pop_front());
+      for (; model.ploam_cuts > 0; model.ploam_cuts--)
+      cover_ploams.push_back('{PloamDroppedCut, 0});
+    endfunction
+
+    function cover_codeword_t codeword_errors(usrx_plan plan, seen_codeword_t codeword);
+      int first = codeword.index * LineWordsPerCw;
+      int data_symbols = 4 * codeword.data_words;
+      int in_data = 0, in_parity = 0, symbol;
+      cover_codeword_t result;
+      for (int w = 0; w < codeword.data_words + ParityPerCw; w++)
+      for (int b = 0; b < 4; b++) begin
+        symbol = 4 * w + b;
+        if (plan.line[first+w][8*(3-b)+:8] != plan.sealed_line[first+w][8*(3-b)+:8]) begin
+          if (symbol < data_symbols) in_data++;
+          else in_parity++;
+        end
+      end
+      result.errors = in_data + in_parity;
+      result.region = (in_data > 0 && in_parity == 0) ? 1 : (in_parity > 0 && in_data == 0) ? 2 : 0;
+      return result;
+    endfunction
+
+    function int header_flips(usrx_plan plan, seen_header_t header);
+      logic [63:0] clean = '0;
+      int words = header.xgem ? 2 : 1;
+      for (int i = 0; i < words; i++) begin
+        int position = header.position + i;
+        logic [WordW-1:0] word = plan.sealed_data[position];
+        if (plan.header_faults.exists(position)) word ^= plan.header_faults[position];
+        clean = {clean[31:0], word};
+      end
+      return popcount32(
+          clean[63:32] ^ header.received[63:32]
+      ) + popcount32(
+          clean[31:0] ^ header.received[31:0]
+      );
+    endfunction
+
     // Outputs left at a reset: what came out must have been expected, what did not is gone
     function void on_reset();
+      if (model.line_state == model.LineReceiving) cover_resets.push_back(ResetReceiving);
+      else if (model.exp_status.size() > 0 || model.exp_report.size() > 0 ||
+               model.exp_beat.size() > 0 || model.exp_ploam.size() > 0)
+        cover_resets.push_back(ResetDraining);
+      else cover_resets.push_back(ResetIdle);
       model.cut_at_reset(cycle);
+      take_cover(matched_plan);
+      matched_plan = null;
+      idle_cycles  = 0;
+      minimum_run  = 0;
+      burst_words  = 0;
       compare();
       check(seen_status.size() == 0 && seen_report.size() == 0 && seen_beat.size() == 0, $sformatf(
             "outputs before the reset that the model did not expect: %0d/%0d/%0d",
@@ -984,6 +1159,7 @@ package olv_usrx_env_pkg;
         end
 
         words = plan.words_to_send();
+        line_plan = plan;
         for (int w = 0; w < words + plan.extra_words; w++) begin
           while (w > 0 && plan.hole_percent > 0 && $urandom_range(
               99, 0

@@ -8,6 +8,7 @@ module tb;
   import olv_usrx_env_pkg::*;
 
 `ifdef USRX_SMALL
+  // Counters narrow enough to saturate within a test
   localparam usrx_config_t TbConfig = '{
       num_onu: 16,
       desc_depth: 8,
@@ -16,7 +17,7 @@ module tb;
       ploam_depth: 2,
       buf_depth: 512,
       ring_depth: 4,
-      counter_w: 32
+      counter_w: 12
   };
 `else
   localparam usrx_config_t TbConfig = UsrxDefaultConfig;
@@ -115,9 +116,153 @@ module tb;
   longint  watchdog_cycles;
   longint  elapsed_cycles;
 
+  // Functional coverage, sampled from the environment's monitor and model. The bins are listed in
+  // the receiver's test plan under the same names.
+  covergroup cg_codeword with function sample (int errors, int region);
+    symbol_errors: coverpoint errors {
+      bins none = {0};
+      bins one = {1};
+      bins eight = {8};
+      bins fifteen = {15};
+      bins sixteen = {16};
+      bins beyond = {[17 : 248]};
+    }
+    error_class: coverpoint errors {
+      bins one = {1};
+      bins eight = {8};
+      bins fifteen = {15};
+      bins sixteen = {16};
+      bins beyond = {[17 : 248]};
+    }
+    error_region: coverpoint region {bins data = {1}; bins parity = {2};}
+    class_x_region: cross error_class, error_region;
+  endgroup
+
+  covergroup cg_last_codeword with function sample (int data_words);
+    data_words: coverpoint data_words {
+      bins one_word = {1}; bins minimum_burst = {2}; bins middle = {[3 : 53]}; bins full = {54};
+    }
+  endgroup
+
+  covergroup cg_burst with function sample (bit fec, int outcome);
+    fec: coverpoint fec {bins off = {0}; bins on = {1};}
+    outcome: coverpoint outcome {
+      bins ok = {OutcomeOk};
+      bins header_fail = {OutcomeHeaderFail};
+      bins onu_mismatch = {OutcomeOnuMismatch};
+      bins truncated = {OutcomeTruncated};
+      bins lost = {OutcomeLost};
+      bins missed = {OutcomeMissed};
+    }
+    fec_x_outcome: cross fec, outcome;
+  endgroup
+
+  // cut_by is the event's kind plus one when it ended a burst in progress, 0 otherwise
+  covergroup cg_phy_event with function sample (int kind, int cut_by);
+    kind: coverpoint kind {
+      bins matched_start = {PhyMatchedStart};
+      bins matched_lost = {PhyMatchedLost};
+      bins undescribed_start = {PhyUndescribedStart};
+      bins undescribed_lost = {PhyUndescribedLost};
+    }
+    cut_by: coverpoint cut_by {
+      bins matched_start = {PhyMatchedStart + 1};
+      bins matched_lost = {PhyMatchedLost + 1};
+      bins undescribed_start = {PhyUndescribedStart + 1};
+      bins undescribed_lost = {PhyUndescribedLost + 1};
+    }
+  endgroup
+
+  covergroup cg_hec with function sample (bit xgem, int flips, int corrected);
+    width: coverpoint xgem {bins fs = {0}; bins xgem = {1};}
+    flips: coverpoint flips {bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3};}
+    decoded: coverpoint corrected {
+      bins failed = {-1}; bins clean = {0}; bins one = {1}; bins two = {2};
+    }
+    width_x_flips: cross width, flips;
+  endgroup
+
+  covergroup cg_xgem_frame with function sample (bit idle, int spans, bit failed, bit cut);
+    kind: coverpoint idle {bins user = {0}; bins idle = {1};}
+    codewords: coverpoint spans {bins one = {1}; bins several = {2};}
+    failed_codeword: coverpoint failed {bins clean = {0}; bins touched = {1};}
+    ending: coverpoint cut {bins whole = {0}; bins cut = {1};}
+  endgroup
+
+  covergroup cg_ploam with function sample (int fate, int stalled);
+    fate: coverpoint fate {
+      bins stored = {PloamStored};
+      bins dropped_full = {PloamDroppedFull};
+      bins dropped_cut = {PloamDroppedCut};
+    }
+    backpressure: coverpoint stalled {bins none = {0}; bins stalled = {[1 : $]};}
+  endgroup
+
+  covergroup cg_line_gap with function sample (int gap, int run);
+    gap: coverpoint gap {
+      bins minimum = {MinStartGap}; bins near = {[MinStartGap + 1 : 12]}; bins wide = {[13 : $]};
+    }
+    minimum_run: coverpoint run {
+      bins single = {1}; bins short_run = {[2 : 15]}; bins long_run = {[16 : $]};
+    }
+  endgroup
+
+  covergroup cg_reset with function sample (int phase);
+    phase: coverpoint phase {
+      bins idle = {ResetIdle}; bins draining = {ResetDraining}; bins receiving = {ResetReceiving};
+    }
+  endgroup
+
+  cg_codeword      codeword_cover = new();
+  cg_last_codeword last_codeword_cover = new();
+  cg_burst         burst_cover = new();
+  cg_phy_event     phy_event_cover = new();
+  cg_hec           hec_cover = new();
+  cg_xgem_frame    xgem_frame_cover = new();
+  cg_ploam         ploam_cover = new();
+  cg_line_gap      line_gap_cover = new();
+  cg_reset         reset_cover = new();
+
+  function automatic void sample_cover();
+    while (env.cover_codewords.size() > 0) begin
+      cover_codeword_t codeword = env.cover_codewords.pop_front();
+      codeword_cover.sample(codeword.errors, codeword.region);
+    end
+    while (env.cover_last_codewords.size() > 0)
+    last_codeword_cover.sample(env.cover_last_codewords.pop_front());
+    while (env.cover_bursts.size() > 0) begin
+      seen_burst_t burst = env.cover_bursts.pop_front();
+      burst_cover.sample(burst.fec, int'(burst.outcome));
+    end
+    while (env.cover_events.size() > 0) begin
+      seen_event_t phy_event = env.cover_events.pop_front();
+      phy_event_cover.sample(int'(phy_event.kind), phy_event.cut ? int'(phy_event.kind) + 1 : 0);
+    end
+    while (env.cover_headers.size() > 0) begin
+      cover_header_t header = env.cover_headers.pop_front();
+      hec_cover.sample(header.xgem, header.flips, header.corrected);
+    end
+    while (env.cover_frames.size() > 0) begin
+      seen_frame_t frame = env.cover_frames.pop_front();
+      xgem_frame_cover.sample(frame.idle, frame.spans, frame.failed, frame.cut);
+    end
+    while (env.cover_ploams.size() > 0) begin
+      cover_ploam_t message = env.cover_ploams.pop_front();
+      ploam_cover.sample(int'(message.fate), message.stalled);
+    end
+    while (env.cover_gaps.size() > 0) begin
+      cover_gap_t start = env.cover_gaps.pop_front();
+      line_gap_cover.sample(start.gap, start.run);
+    end
+    while (env.cover_resets.size() > 0) reset_cover.sample(int'(env.cover_resets.pop_front()));
+  endfunction
+
   always @(posedge clk) begin
     elapsed_cycles++;
-    if (env != null) env.sample();
+    if (env != null) begin
+      env.sample();
+      sample_cover();
+    end
     if (elapsed_cycles > watchdog_cycles) begin
       $error("watchdog: %0d cycles without the end of the test", watchdog_cycles);
       $finish;
