@@ -698,7 +698,10 @@ task automatic test_review_bip_cut();
     plan = env.builder.random_burst(random_onu(), 1,
                                     i % 2 ? $urandom_range(54, 3) : $urandom_range(300, 55));
     env.builder.seal(plan, $urandom() | 32'h1);
-    if (i % 3 == 0) env.builder.symbol_errors(plan, 0, $urandom_range(16, 1), 0, 0);
+    // A lone codeword is the one cut, so it is not decoded and data errors could reach the header
+    if (i % 3 == 0)
+      env.builder.symbol_errors(plan, 0, $urandom_range(16, 1), env.builder.codewords(plan
+                                ) == 1 ? 2 : 0, 0);
     plan.send_words = plan.line.size() - $urandom_range(ParityPerCw, 1);
     plans.push_back(plan);
     case (i % 3)
@@ -836,6 +839,9 @@ task automatic test_random(int bursts);
       disable fork;
     end
   join
+  // Under Verilator the drivers' last assignments can be lost with the processes that disable
+  // fork ends, which left phy_valid high and fed excess words into the counter reads
+  env.idle_inputs();
   plans.delete();
   env.drain();
   env.check_registers();
@@ -1283,6 +1289,418 @@ task automatic test_latency();
 endtask
 
 // ---------------------------------------------------------------------------
+// Cover points that the other tests reach only by chance
+// ---------------------------------------------------------------------------
+
+// Every error class in the data and in the parity of a full last codeword, last codewords of one
+// word, two words and a full codeword, and bursts cut by the lost event of the next one
+task automatic test_cover_corners();
+  usrx_plan plan;
+  int counts[6] = '{1, 8, 15, 16, 17, 24};
+  int lengths[4] = '{DataPerCw + 1, 2, 2 * DataPerCw, DataPerCw + 20};
+  int cuts = 0;
+
+  // A reset once a burst has left the line and before its outputs are out
+  plan = add(env.builder.random_burst(random_onu(), 1, 2 * DataPerCw));
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(10);
+  env.check(env.model.exp_report.size() == 1, "cover corners: report out before the reset");
+  env.reset();
+
+  foreach (counts[i])
+    for (int region = 1; region <= 2; region++) begin
+      plan = env.builder.burst(random_onu(), 1, i % 2,
+                               '{2 * DataPerCw - 2 - (i % 2) * MessageWords}, '{1});
+      env.builder.seal(plan);
+      env.check(env.builder.codewords(plan) == 2 && plan.line.size() == 2 * LineWordsPerCw,
+                "cover corners: error burst is not two full codewords");
+      env.builder.symbol_errors(plan, 1, counts[i], region, i % 2);
+      plans.push_back(plan);
+    end
+
+  foreach (lengths[i]) begin
+    plan = env.builder.burst(random_onu(), 1, 0, '{lengths[i] - 2}, '{i % 2});
+    env.builder.seal(plan);
+    plans.push_back(plan);
+  end
+
+  // The lost event of a described burst ends the burst in progress
+  for (int i = 0; i < 4; i++) begin
+    plan = add(env.builder.random_burst(random_onu(), i % 2, $urandom_range(300, 120)));
+    plan.send_words = $urandom_range(100, 20);
+    plan = add(env.builder.random_burst(random_onu(), 1, $urandom_range(60, 3)));
+    plan.kind = EventLost;
+    plan.gap = 1;
+    cuts++;
+  end
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntTruncated] == cuts && env.model.counters[CntLost] == cuts,
+            $sformatf(
+            "cover corners: %0d truncated and %0d lost in the model, %0d planned",
+            env.model.counters[CntTruncated],
+            env.model.counters[CntLost],
+            cuts
+            ));
+endtask
+
+// ---------------------------------------------------------------------------
+// Counter and interrupt races
+// ---------------------------------------------------------------------------
+
+// The tests below place an event and a register access on chosen clock edges. Edge k is the
+// edge at which the environment's cycle becomes k. An input driven for edge k is the event of
+// cycle k and an access phase sampled at edge k is the access of cycle k.
+
+typedef enum int {
+  RaceExcessWord,
+  RaceUndescribedLost,
+  RaceLostBurst
+} race_stimulus_e;
+
+// Returns just after the given clock edge, once the environment has sampled it
+task automatic edge_wait(longint target);
+  if (env.cycle >= target)
+    env.error($sformatf("edge %0d asked for at edge %0d", target, env.cycle));
+  while (env.cycle < target) begin
+    @(posedge clk);
+    #1ps;
+  end
+endtask
+
+// A register access whose access phase is sampled at the given edge
+task automatic apb_at(longint target, bit write, logic [ApbAddrW-1:0] addr,
+                      logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata);
+  bit err;
+  edge_wait(target - 2);
+  env.apb(write, addr, wdata, rdata, err);
+  #1ps;
+  env.check(!err && env.last_apb_cycle == target, $sformatf(
+            "access to %03x at edge %0d, planned for %0d (pslverr %0d)",
+            addr,
+            env.last_apb_cycle,
+            target,
+            err
+            ));
+endtask
+
+// One event at the given edge: a lone excess word, a lost event for a key nobody described, or
+// the lost event of a burst described ahead
+task automatic race_stimulus(race_stimulus_e kind, usrx_plan plan, longint target);
+  edge_wait(target - 1);
+  if (kind == RaceExcessWord) begin
+    vif.phy_valid <= 1;
+    vif.phy_data  <= $urandom();
+  end else begin
+    vif.phy_lost <= 1;
+    vif.phy_frame <= plan.frame;
+    vif.phy_start_time <= plan.start_time;
+  end
+  edge_wait(target);
+  vif.phy_valid <= 0;
+  vif.phy_lost  <= 0;
+endtask
+
+// Counters and causes back to a known state on both sides, with nothing in flight
+task automatic race_settle();
+  env.wait_cycles(60);
+  env.reg_write(RegCtrl, 32'h3);
+  env.reg_write(RegIrqStatus, 32'hff);
+  env.wait_cycles(4);
+endtask
+
+// One run: the event at edge E and an access at edge E + offset. Returns the edge of the burst
+// report less E (-1 without one) and the first edge after E at which irq is high (-1 if none).
+task automatic race_run(race_stimulus_e kind, logic [ApbAddrW-1:0] addr, bit write,
+                        logic [ApbDataW-1:0] wdata, int offset, output logic [ApbDataW-1:0] rdata,
+                        output longint report_delay, output longint irq_delay);
+  usrx_plan plan;
+  longint event_edge;
+  longint reports = env.reports_matched;
+  bit watching = 1;
+  if (kind == RaceLostBurst) plan = env.builder.burst(random_onu(), 1, 0, '{4, 0}, '{1, 1});
+  else plan = env.builder.undescribed(0);
+  race_settle();
+  if (kind == RaceLostBurst) begin
+    foreach (plan.desc[i]) env.push_desc(plan.desc[i]);
+    env.wait_cycles(10);
+  end
+  event_edge = env.cycle + 12;
+  irq_delay  = -1;
+  fork
+    race_stimulus(kind, plan, event_edge);
+    begin
+      apb_at(event_edge + offset, write, addr, wdata, rdata);
+      env.wait_cycles(40);
+      watching = 0;
+    end
+    // irq is read just after each edge, so the value seen after edge k is that of cycle k + 1
+    begin
+      edge_wait(event_edge - 1);
+      while (watching) begin
+        if (vif.irq && irq_delay < 0) irq_delay = env.cycle + 1 - event_edge;
+        edge_wait(env.cycle + 1);
+      end
+    end
+  join
+  report_delay = -1;
+  if (kind == RaceLostBurst) begin
+    env.check(env.reports_matched == reports + 1, "race: the lost burst gave no report");
+    report_delay = env.last_report_cycle - event_edge;
+  end
+endtask
+
+// The cycle of the register state that a read returns, behind its access phase: the irq pin
+// tells the first cycle in which IRQ_STATUS holds a cause, and reads at successive edges tell the
+// first access that returns it
+task automatic measure_read_lag();
+  logic [ApbDataW-1:0] value;
+  longint report_delay, irq_delay, set_cycle = -1;
+  int first_seen = -1;
+  env.reg_write(RegIrqMask, 32'd1 << IrqLostMissed);
+  for (int offset = 8; offset <= 16; offset++) begin
+    race_run(RaceLostBurst, RegIrqStatus, 0, '0, offset, value, report_delay, irq_delay);
+    if (set_cycle < 0) set_cycle = irq_delay;
+    env.check(irq_delay == set_cycle && irq_delay > 0, $sformatf(
+              "race: irq rose %0d cycles after a lost event, %0d before", irq_delay, set_cycle));
+    if (value[IrqLostMissed] && first_seen < 0) first_seen = offset;
+  end
+  env.reg_write(RegIrqMask, 32'h0);
+  env.check(first_seen >= set_cycle, $sformatf(
+            "race: IRQ_STATUS read set at +%0d, before irq rose at +%0d", first_seen, set_cycle));
+  figure("read_lag", $sformatf(
+         "IRQ_STATUS reads set from the access at +%0d, irq high from +%0d", first_seen, set_cycle
+         ));
+endtask
+
+// The spec gives the cycle in which a counter counts only as a bound: a read sees every event at
+// least four cycles older than its access phase (the report, for a counter of reports). When a
+// CTRL write takes effect and which cycle a read returns are not given, so the outcome of a clear
+// in the counting cycle itself cannot be told at the ports. The test checks what can: reads and
+// clears change outcome once each, within the bound, a clear before the event keeps it and a clear
+// that comes when a read already sees the event loses it.
+task automatic race_counter(race_stimulus_e kind, counter_e index);
+  logic [ApbDataW-1:0] value;
+  logic [ApbAddrW-1:0] addr = RegCounter + ApbAddrW'(4 * index);
+  longint delay, first_delay, irq_delay;
+  int base, first_seen = -1, last_kept = -100;
+  bit lost = 0;
+
+  // The report's delay, for counters of reports
+  race_run(kind, addr, 0, '0, 0, value, delay, irq_delay);
+  first_delay = delay;
+  base = delay < 0 ? 0 : int'(delay);
+
+  for (int offset = base; offset <= base + 8; offset++) begin
+    race_run(kind, addr, 0, '0, offset, value, delay, irq_delay);
+    env.check(
+        delay == first_delay, $sformatf(
+        "race %s: report %0d edges after the event, %0d before", index.name(), delay, first_delay));
+    env.check(value <= 1, $sformatf("race %s: read %0d after one event", index.name(), value));
+    if (value == 1 && first_seen < 0) first_seen = offset;
+    if (first_seen >= 0)
+      env.check(
+          value == 1, $sformatf(
+          "race %s: read at +%0d misses the event seen at +%0d", index.name(), offset, first_seen));
+  end
+  env.check(first_seen > base && first_seen <= base + 4, $sformatf(
+            "race %s: first read that sees the event at +%0d, expected +%0d to +%0d",
+            index.name(),
+            first_seen,
+            base + 1,
+            base + 4
+            ));
+  if (first_seen < 0) first_seen = base + 8;
+
+  for (int offset = base - 2; offset <= first_seen; offset++) begin
+    race_run(kind, RegCtrl, 1, 32'h3, offset, value, delay, irq_delay);
+    env.check(
+        delay == first_delay, $sformatf(
+        "race %s: report %0d edges after the event, %0d before", index.name(), delay, first_delay));
+    env.reg_read(addr, value);
+    env.check(value <= 1, $sformatf("race %s: read %0d after one event", index.name(), value));
+    if (value == 1) last_kept = offset;
+    if (offset < base)
+      env.check(
+          value == 1, $sformatf(
+          "race %s: clear at +%0d, before the event at +%0d, lost it", index.name(), offset, base));
+    if (offset == first_seen)
+      env.check(value == 0, $sformatf(
+                "race %s: clear at +%0d, when a read sees the event, kept it", index.name(), offset
+                ));
+    if (lost)
+      env.check(
+          value == 0, $sformatf(
+          "race %s: clear at +%0d kept the event that an earlier clear lost", index.name(), offset
+          ));
+    if (value == 0) lost = 1;
+  end
+  figure($sformatf("clear_race_%s", index.name()), $sformatf(
+         "a clear at +%0d keeps the event, at +%0d loses it; reads see it from +%0d%s",
+         last_kept,
+         last_kept + 1,
+         first_seen,
+         first_delay >= 0 ? $sformatf(
+             "; report at +%0d", first_delay
+         ) : ""
+         ));
+endtask
+
+task automatic test_race_counter_clear();
+  race_counter(RaceUndescribedLost, CntUndescribed);
+  race_counter(RaceLostBurst, CntLost);
+  race_settle();
+  void'(add_random(1, 40));
+  void'(add_random(0, 40));
+  run_and_check();
+endtask
+
+// A cause is set in the cycle after its event, whatever the mask, and irq follows it in the same
+// cycle. A W1C write whose access ends at the edge that sets the cause leaves it set; one edge
+// later clears it.
+task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
+  logic [ApbDataW-1:0] value;
+  logic [ApbDataW-1:0] mask = 32'd1 << cause;
+  longint delay, irq_delay, set_cycle, expected;
+  bit kept;
+
+  env.reg_write(RegIrqMask, mask);
+  race_run(kind, RegId, 0, '0, 2, value, delay, irq_delay);
+  set_cycle = irq_delay;
+  expected  = (kind == RaceLostBurst) ? delay + 1 : 1;
+  env.check(set_cycle == expected, $sformatf(
+            "race cause %s: irq high from cycle +%0d after the event, expected +%0d%s",
+            cause.name(),
+            set_cycle,
+            expected,
+            delay >= 0 ? $sformatf(
+                " (report at +%0d)", delay
+            ) : ""
+            ));
+  figure($sformatf("irq_cycle_%s", cause.name()), $sformatf(
+         "irq high from cycle +%0d after the event%s",
+         set_cycle,
+         delay >= 0 ? $sformatf(
+             ", report at +%0d", delay
+         ) : ""
+         ));
+  if (set_cycle < 1) return;
+
+  // The cause is set at the edge that opens cycle set_cycle
+  for (int offset = -2; offset <= 2; offset++) begin
+    race_run(kind, RegIrqStatus, 1, mask, int'(set_cycle) - 1 + offset, value, delay, irq_delay);
+    env.check(irq_delay == set_cycle, $sformatf(
+              "race cause %s: irq high from +%0d, %0d before", cause.name(), irq_delay, set_cycle));
+    env.reg_read(RegIrqStatus, value);
+    kept = offset <= 0;
+    env.check((value & mask) == (kept ? mask : 0), $sformatf(
+              "race cause %s: W1C at edge %0d from the edge that sets it reads %02x, expected %0s",
+              cause.name(),
+              offset,
+              value[7:0],
+              kept ? "set" : "clear"
+              ));
+  end
+  env.reg_write(RegIrqMask, 32'h0);
+endtask
+
+task automatic test_race_excess_words();
+  race_counter(RaceExcessWord, CntExcessWords);
+  race_settle();
+  void'(add_random(1, 40));
+  run_and_check();
+endtask
+
+task automatic test_race_irq_clear();
+  measure_read_lag();
+  race_irq(RaceLostBurst, IrqLostMissed);
+  race_settle();
+  void'(add_random(1, 40));
+  void'(add_random(0, 40));
+  run_and_check();
+endtask
+
+task automatic test_race_irq_undescribed();
+  race_irq(RaceUndescribedLost, IrqUndescribed);
+  race_settle();
+  void'(add_random(1, 40));
+  void'(add_random(0, 40));
+  run_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Counter saturation, on a configuration with narrow counters
+// ---------------------------------------------------------------------------
+
+task automatic test_counter_saturation();
+  longint limit = (longint'(1) << TbConfig.counter_w) - 1;
+  int onu = 3;
+  int codewords = 20;
+  usrx_plan plan;
+  env.check(TbConfig.counter_w <= 16, $sformatf(
+            "counter saturation: counters of %0d bits take too long to fill", TbConfig.counter_w));
+
+  // Excess words ahead of the first start
+  env.wait_cycles(5);
+  repeat (limit + 20) begin
+    vif.phy_valid <= 1;
+    vif.phy_data  <= $urandom();
+    @(posedge clk);
+  end
+  vif.phy_valid <= 0;
+
+  // Lost events nobody described
+  for (longint i = 0; i <= limit + 5; i++) begin
+    plan = add(env.builder.undescribed(0), 0);
+    plan.kind = EventLost;
+    plan.gap = 1;
+  end
+  env.run(plans);
+  plans.delete();
+
+  // Symbols of one ONU, 16 in every codeword
+  for (int i = 0; i * codewords * CorrectLimit <= limit; i++) begin
+    plan = env.builder.burst(onu, 1, 0, '{codewords * DataPerCw - 2}, '{1});
+    env.builder.seal(plan);
+    for (int c = 0; c < codewords; c++) env.builder.symbol_errors(plan, c, 16, 0, c % 2);
+    plans.push_back(plan);
+  end
+
+  // BIP errors of the same ONU, 32 in every burst
+  for (int i = 0; i * 32 <= limit; i++) begin
+    plan = env.builder.burst(onu, 0, 0, '{4}, '{1});
+    env.builder.seal(plan, 32'hffff_ffff);
+    plans.push_back(plan);
+  end
+  run_and_check();
+  env.check(
+      env.model.counters[CntExcessWords] == limit &&
+            env.model.counters[CntUndescribed] == limit &&
+            env.model.counters[CntSymbols] == limit &&
+            env.model.counters[CntBipErrors] == limit &&
+            env.model.onu_counters[onu][0] == limit &&
+            env.model.onu_counters[onu][2] == limit,
+      "counter saturation: the model's counters did not all reach the limit");
+
+  // Still at the limit after more events
+  plan = add(env.builder.burst(onu, 0, 0, '{4}, '{1}), 0);
+  env.builder.seal(plan, 32'h0000_00ff);
+  plan.extra_words = 10;
+  run_and_check();
+
+  // A clear starts the global counters again, the per-ONU ones only clear on read
+  env.reg_write(RegCtrl, 32'h3);
+  env.check_onu(onu, 1);
+  plan = add(env.builder.burst(onu, 1, 0, '{60}, '{1}), 0);
+  env.builder.seal(plan, 32'h0000_0003);
+  env.builder.symbol_errors(plan, 0, 5, 0, 0);
+  run_and_check();
+  env.check(env.model.counters[CntBipErrors] == 2 && env.model.onu_counters[onu][0] == 5,
+            "counter saturation: counts after the clear");
+endtask
+
+// ---------------------------------------------------------------------------
 
 task automatic run_test(string name);
   case (name)
@@ -1327,6 +1745,12 @@ task automatic run_test(string name);
     "many_allocs": test_many_allocs();
     "onu_live": test_onu_live();
     "ploam_cut": test_ploam_cut();
+    "cover_corners": test_cover_corners();
+    "race_counter_clear": test_race_counter_clear();
+    "race_irq_clear": test_race_irq_clear();
+    "race_excess_words": test_race_excess_words();
+    "race_irq_undescribed": test_race_irq_undescribed();
+    "counter_saturation": test_counter_saturation();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
