@@ -2,8 +2,8 @@ Upstream burst receiver known issues
 ====================================
 
 Each line is a step not built yet, an unmeasured target, or a weakness found by a test, a proof
-or by reading, with its reason. Every test in the receiver's section of the regression list
-passes at the time of writing, so no test is listed.
+or by reading, with its reason. Tests of the receiver's section of the regression list that fail
+are marked there as known and named here.
 
 .. list-table::
    :header-rows: 1
@@ -24,14 +24,11 @@ passes at the time of writing, so no test is listed.
    * - The top-level testbench has been built with the coverage simulator only once
      - The build takes about nine minutes, and one test (``review_nocodeword``) ran in it. The
        unit testbenches run in both simulators.
-   * - The receiver testbench has no functional cover points
-     - The tests count the cases they reach and fail when a planned case did not happen, but no
-       covergroup collects them yet.
-   * - The delay buffer's codeword records are sized by rule of thumb
-     - The record FIFO holds the larger of 8 and one sixteenth of the buffer depth (32). Its
-       overflow assertion has never fired, but the bound is not derived. Bursts cut after one
-       word every seven cycles add one record each, so a parser stalled for about 220 cycles
-       could fill it.
+   * - No test drives the delay buffer's record FIFO towards its bound
+     - The FIFO is sized from a counting bound (43 records at the shipped sizes, see the
+       architecture), and its overflow assertion is on in every test. No top-level test yet
+       reports the FIFO's high-water mark (``entry_high`` in ``olv_rs_buf``) or aims at the bound
+       with cut bursts behind a stalled parser.
    * - Two queue bounds rest on rates outside the unit
      - The per-ONU update queue assumes reports of received bursts at least three cycles apart,
        which every legal burst gives. The token queue assumes that the parser takes a token no
@@ -40,15 +37,26 @@ passes at the time of writing, so no test is listed.
      - Eight stacks of 16 entries take 4,864 flip-flops, about 40% of the unit. A RAM would need
        two write ports and a read port. The delineation also delays the whole beat (about 870
        flip-flops) where a few fields would do.
-   * - A unique-case warning at time zero in the solver
-     - The solver's state is unknown until the first clock edge in reset, and its sequencing case
-       reports no matching item once. Runs from a random start state do not show it.
    * - The decoding latency has no target
      - The tests measure 131 cycles from a start word to the burst's first XGEM beat (70 from the
        end of its first codeword) and only bound it at 512 cycles.
-   * - Counter and interrupt races at the top level
-     - A CTRL clear or an IRQ_STATUS write in the same cycle as an event is tested in the control
-       unit's testbench only. Counter saturation is tested there at 8-bit counters.
+   * - IRQ_STATUS bit 3 is set two cycles late
+     - A lost event for a key nobody described, in cycle E, sets the cause and raises ``irq`` in
+       cycle E + 3. The specification sets a cause in the cycle after its event. The W1C race
+       itself behaves as specified against the cycle in which the cause is set. The test
+       ``race_irq_undescribed`` fails on this and is listed as a known issue.
+   * - EXCESS_WORDS is seen one cycle late
+     - A read whose access phase is four cycles after a lone excess word still returns the old
+       count, and the read one cycle later returns the new one. The specification promises that a
+       read sees every event four cycles older than its access phase. The test
+       ``race_excess_words`` fails on this and is listed as a known issue.
+   * - A CTRL clear in the counting cycle cannot be checked exactly at the ports
+     - The specification gives the cycle in which a counter counts only as a bound, and does not
+       say in which cycle a CTRL write takes effect or which cycle's state a read returns. The
+       race tests check that a clear before the event keeps it and that a clear at a time when a
+       read already sees the event loses it. A clear in the very cycle of a lost burst's report
+       loses the count, which holds only if the count is taken in that cycle or the clear acts one
+       cycle after its access phase (IRQ_STATUS writes act at the end of theirs).
    * - Two planted faults are waived, not proved
      - M11 and M14 change the reset value of a register that is overwritten before any output
        can see it (``dv/usrx/mutants/waivers.tsv`` gives each reason). The miters of the whole

@@ -1,0 +1,256 @@
+Upstream burst receiver test plan
+=================================
+
+The receiver is checked at the top level by one class-based testbench (``dv/usrx/tb``) and, for
+the hardest units, by unit testbenches of their own. This plan covers the top level. Its tests
+are written from the interface specification alone, and the RTL is seen only at its ports.
+
+Testbench
+---------
+
+A test builds its stimulus as a list of plans. A plan is one FS burst: its descriptors, its data
+words as built by the testbench's own encoders (HEC, CRC-8, BIP-32 and RS(248,216)), the faults
+put into its content before sealing and into its line words after, and how it meets the line (its
+event, its gap, a cut, excess words, holes, descriptors pushed late). Two drivers push the
+descriptors and play the line, and the line waits for the descriptors unless a plan says
+otherwise.
+
+A monitor takes every output transfer and the inputs of every cycle. The transaction-level model
+(``olv_usrx_model_pkg``) steps once per cycle on the inputs and predicts every status record,
+report, XGEM beat, PLOAMu message, global and per-ONU counter and interrupt cause. The scoreboard
+compares each output in order as it comes, and a test ends by draining the outputs and reading
+every counter and IRQ_STATUS. Expected values come only from the model, which has its own RS
+decoder and HEC decoder.
+
+The same testbench builds at two sizes:
+
+================ ============================================================================
+File list        Configuration
+================ ============================================================================
+``tb.f``         the shipped configuration
+``tb_small.f``   8 descriptors, 2 complete bursts, 8 tokens, 2 PLOAMu messages, 16 ONUs and
+                 12-bit counters, so that queues fill and counters saturate within a test
+================ ============================================================================
+
+The tests run with ``make test BLOCK=usrx VARIANT=usrx TEST=<name> SEED=<n>``, and the
+receiver's section of ``dv/regress.list`` names every test, seed and size of the regression. A line
+marked ``known:`` is a failing test kept in the suite, and the known issues of the receiver give
+its reason.
+
+Functional coverage
+-------------------
+
+The cover points are covergroups of the top-level testbench module, sampled only from the monitor
+and the model, never from signals inside the RTL. The error counts of a codeword or a header are
+the differences between what was put on the line and what was sealed, counted for each codeword
+that the model decodes and each header that it decodes. The simulator that runs the covergroups
+for coverage ignores ``binsof`` and reports no coverage figure to the testbench, so every bin is a
+plain value or range, every cross is a plain cross of two coverpoints, and a value that falls in
+no bin of a coverpoint (a codeword without errors in ``error_class``) is simply not counted there.
+``make coverage BLOCK=usrx`` reads the bins from the coverage data files and fails when a bin of
+the table below has no hit.
+
+The table gives every covergroup, coverpoint and bin, and the directed tests that hit each bin
+in the regression. The random tests (``random`` and ``random_short`` at both sizes) also hit every
+bin except the reset phases, lost events for keys nobody described, cuts by lost events and long
+runs of minimum bursts, so they are not named in the table.
+
+``cg_codeword`` is sampled for every codeword the model decodes whole, with its number of symbol
+errors and where they lie (data symbols only, or parity symbols only). ``cg_last_codeword`` is
+sampled for the last codeword of a burst that was received whole, with its data words. On the
+line, the ``one_word`` class is 9 words (one data word after full codewords), ``minimum_burst`` is
+the 10 words of the shortest FS burst (a header and a trailer), and ``full`` is 62 words.
+
+``cg_burst`` is sampled for every report the model predicts, with the burst's FEC bit.
+``cg_phy_event`` is sampled for every event the model takes, and its ``cut_by`` coverpoint counts
+an event that ended a burst in progress, by the event's kind.
+
+``cg_hec`` is sampled for every FS and XGEM header that the model decodes, with the number of bits
+in which it differs from the header as built and the decoder's result (failed, or the bits
+corrected). ``cg_xgem_frame`` is sampled for every frame that delineation passes on or consumes as
+idle. A frame touches a failed codeword when any of its received words came from one.
+
+``cg_ploam`` is sampled for every message at its end: stored, with the cycles its words waited for
+``pl_ready``, dropped by a full FIFO as the scoreboard finds it, or dropped because the burst was
+cut inside it. ``cg_line_gap`` is sampled at every start, with the idle cycles before it and the
+length of the run it continues of minimum bursts (11 line words or fewer), each started after the
+minimum gap of 6 idle cycles. ``cg_reset`` is sampled at every reset after the receiver has
+started, with what the model still had in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Coverpoint or cross
+     - Bins
+     - Directed tests that hit them
+   * - ``cg_codeword.symbol_errors``
+     - ``none`` (0), ``one``, ``eight``, ``fifteen``, ``sixteen``, ``beyond`` (17 to 248)
+     - ``cover_corners`` (every class); ``cw_failed`` (``sixteen``, ``beyond``); most tests
+       (``none``)
+   * - ``cg_codeword.error_class``
+     - ``one``, ``eight``, ``fifteen``, ``sixteen``, ``beyond``
+     - ``cover_corners``
+   * - ``cg_codeword.error_region``
+     - ``data``, ``parity``
+     - ``cover_corners``, ``cw_failed``, ``review_u2``
+   * - ``cg_codeword.class_x_region``
+     - the 10 pairs of ``error_class`` and ``error_region``
+     - ``cover_corners``; ``cw_failed`` (``sixteen`` and ``beyond``)
+   * - ``cg_last_codeword.data_words``
+     - ``one_word`` (1), ``minimum_burst`` (2), ``middle`` (3 to 53), ``full`` (54)
+     - ``cover_corners``; ``review_u4`` (``one_word``); ``short_remainder`` (``minimum_burst``);
+       ``review_u1`` (``full``)
+   * - ``cg_burst.fec``
+     - ``off``, ``on``
+     - most tests
+   * - ``cg_burst.outcome``
+     - ``ok``, ``header_fail``, ``onu_mismatch``, ``truncated``, ``lost``, ``missed``
+     - ``fs_hec``, ``onu_mismatch``, ``truncated``, ``lost``, ``missed``
+   * - ``cg_burst.fec_x_outcome``
+     - the 12 pairs of ``fec`` and ``outcome``
+     - the tests above, which alternate FEC; ``key_compare`` (``off_x_header_fail``)
+   * - ``cg_phy_event.kind``
+     - ``matched_start``, ``matched_lost``, ``undescribed_start``, ``undescribed_lost``
+     - ``lost``, ``undescribed``, ``truncated``
+   * - ``cg_phy_event.cut_by``
+     - the same four kinds
+     - ``truncated`` (``matched_start``, ``undescribed_start``, ``undescribed_lost``),
+       ``cover_corners`` (``matched_lost``)
+   * - ``cg_hec.width``
+     - ``fs``, ``xgem``
+     - most tests
+   * - ``cg_hec.flips``
+     - ``none``, ``one``, ``two``, ``three``
+     - ``fs_hec``, ``xgem_hec``
+   * - ``cg_hec.decoded``
+     - ``failed``, ``clean``, ``one``, ``two``
+     - ``fs_hec``, ``xgem_hec``
+   * - ``cg_hec.width_x_flips``
+     - the 8 pairs of ``width`` and ``flips``
+     - ``fs_hec``, ``xgem_hec``
+   * - ``cg_xgem_frame.kind``
+     - ``user``, ``idle``
+     - ``idle_frames`` and most tests
+   * - ``cg_xgem_frame.codewords``
+     - ``one``, ``several``
+     - ``clean_fec``, ``review_u1`` and most tests with FEC
+   * - ``cg_xgem_frame.failed_codeword``
+     - ``clean``, ``touched``
+     - ``cw_failed``, ``cover_corners``, ``review_u2``
+   * - ``cg_xgem_frame.ending``
+     - ``whole``, ``cut``
+     - ``truncated``, ``cover_corners``, ``reset_mid_burst``
+   * - ``cg_ploam.fate``
+     - ``stored``, ``dropped_full``, ``dropped_cut``
+     - ``ploam_full`` (``dropped_full``), ``ploam_cut`` and ``truncated`` (``dropped_cut``)
+   * - ``cg_ploam.backpressure``
+     - ``none`` (0), ``stalled`` (1 or more)
+     - ``ploam_full``, ``reset_mid_traffic``
+   * - ``cg_line_gap.gap``
+     - ``minimum`` (6), ``near`` (7 to 12), ``wide`` (13 or more)
+     - most tests
+   * - ``cg_line_gap.minimum_run``
+     - ``single`` (1), ``short_run`` (2 to 15), ``long_run`` (16 or more)
+     - ``review_stall_ring`` (``short_run``), ``review_u4`` and ``review_token_storm``
+       (``long_run``)
+   * - ``cg_reset.phase``
+     - ``idle``, ``draining`` (outputs due, line idle), ``receiving``
+     - ``reset_first_cycle`` and ``overlong`` (``idle``), ``cover_corners`` (``draining``),
+       ``reset_mid_burst`` and ``reset_mid_traffic`` (``receiving``)
+
+Counter and interrupt races
+---------------------------
+
+The race tests place an event and a register access on chosen clock edges, with the receiver
+idle around them, and repeat the pair with the access moved one cycle at a time. Between runs
+every counter and cause is cleared on both sides, so that the model stays exact for the end of
+the test.
+
+The specification fixes the interrupt side exactly. A cause is set in the cycle after its event,
+``irq`` follows IRQ_STATUS in the same cycle, and a W1C write in the cycle that sets a cause
+leaves it set. ``race_irq_clear`` and ``race_irq_undescribed`` find the first cycle of ``irq``
+after a report (lost burst) and after an undescribed event, check it against the specification,
+and then sweep a W1C write from two cycles before to two cycles after the edge that sets the
+cause. We take a write to act at the end of its access phase, as APB has it.
+
+The counter side is fixed only in part. A counter may count up to four cycles after its event,
+and the specification does not say in which cycle a CTRL write takes effect. So the exact
+outcome of a clear in the counting cycle cannot be seen at the ports. ``race_counter_clear`` and
+``race_excess_words`` sweep a read and then a clear over the cycles around the event and check what
+the specification does fix: a read changes from the old to the new count once, within four cycles
+of the event (of the report, for a counter of reports), a clear changes from keeping to losing the
+event once, a clear before the event keeps it, and a clear issued when a read already sees the
+event loses it. The figures of the run give the cycles found.
+
+Counter saturation runs on the small configuration, whose counters are 12 bits wide.
+``counter_saturation`` drives EXCESS_WORDS, UNDESCRIBED, SYMBOLS and BIP_ERRORS past 4,095, and
+the symbols and BIP counters of one ONU with them, checks every counter against the model, which
+saturates at the configured width, adds events at saturation, and then checks a CTRL clear and a
+per-ONU clear on read.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``clean_fec``, ``clean_nofec``
+     - random clean bursts with and without FEC
+   * - ``lost``, ``missed``
+     - lost events, and bursts whose event never comes
+   * - ``undescribed``
+     - undescribed starts and lost events, descriptors pushed after their event, and a last
+       descriptor pushed in the cycle of its start
+   * - ``truncated``
+     - bursts cut at many points by a start, a lost event or an undescribed start, with and without
+       FEC, some with holes in the line
+   * - ``overlong``
+     - excess words after bursts and before the first start after a reset
+   * - ``fs_hec``, ``onu_mismatch``
+     - FS headers with 0 to 3 flipped bits, and with another ONU-ID
+   * - ``dbru_crc``, ``bip``
+     - DBRu words with a wrong CRC-8, and trailers with BIP faults
+   * - ``cw_failed``
+     - codewords with 16 to 30 symbol errors, scattered and clustered, in data and parity
+   * - ``xgem_hec``, ``pli_overrun``
+     - XGEM headers with 1 to 3 flipped bits, and frames longer than their allocation
+   * - ``short_remainder``
+     - allocations of 0 to 4 words, and remainders of 0 and 1 word
+   * - ``idle_frames``
+     - idle frames, PLI 0, and another IDLE_PORT
+   * - ``ploam_full``, ``ploam_cut``
+     - ``pl_ready`` held low and then open 15% of the time, and messages cut before, inside and
+       after their last word
+   * - ``desc_full``
+     - descriptors far ahead of a late line, with the queue full
+   * - ``review_*``
+     - the cases of the design review, each named in its table
+   * - ``random``, ``random_short``
+     - random traffic with every fault, ``pl_ready`` in phases and descriptors pushed with gaps
+   * - ``reset_mid_burst``, ``reset_mid_traffic``, ``reset_first_cycle``
+     - resets in a long burst and in dense traffic, and a transfer on every port in the first
+       cycle after reset
+   * - ``regs``
+     - every register, the interrupt line against the mask, and CTRL.enable
+   * - ``counters_live``, ``onu_live``
+     - counter and ONU window reads while traffic runs
+   * - ``disable``, ``key_compare``, ``many_allocs``
+     - CTRL.enable cleared in a burst, keys half a frame range apart and across the wrap, and
+       bursts of 8 to 20 allocations
+   * - ``latency``
+     - the decoding latency of a full codeword
+   * - ``cover_corners``
+     - every codeword error class in data and in parity, last codewords of 1, 2 and 54 data words,
+       bursts cut by the lost event of the next burst, and a reset while the decoder still holds a
+       burst
+   * - ``race_counter_clear``, ``race_excess_words``
+     - reads and clears around an undescribed event and a lost burst's report (UNDESCRIBED and
+       LOST), and around a lone excess word
+   * - ``race_irq_clear``, ``race_irq_undescribed``
+     - the cycle of ``irq`` and the W1C race for a lost burst and for an undescribed event
+   * - ``counter_saturation``
+     - counters at the limit of 12-bit counters, on the small configuration
