@@ -21,9 +21,11 @@ are marked there as known and named here.
      - ``dv/usrx/formal/hec`` states that every pattern of up to two flipped bits is corrected and
        every pattern of three fails. Neither k-induction nor PDR finished in 17 minutes for either
        width. The unit test checks every single and double error of many random headers instead.
-   * - The top-level testbench has been built with the coverage simulator only once
-     - The build takes about nine minutes, and one test (``review_nocodeword``) ran in it. The
-       unit testbenches run in both simulators.
+   * - One top-level test fails in the coverage simulator only
+     - Every top-level test of the regression has also run in the coverage simulator with its
+       covergroups. ``review_stall_ring`` seed 3 from a random start state stops there at the first
+       clock edge in reset, on the top level's assertion ``olv_usrx_no_apb_in_reset_a``. It passes
+       in the regression's simulator.
    * - No test drives the delay buffer's record FIFO towards its bound
      - The FIFO is sized from a counting bound (43 records at the shipped sizes, see the
        architecture), and its overflow assertion is on in every test. No top-level test yet
