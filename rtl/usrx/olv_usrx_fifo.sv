@@ -200,32 +200,34 @@ module olv_usrx_fifo #(
   olv_usrx_fifo_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
 
-  // Reference queue: every pop takes the oldest entry pushed and not yet popped
-  entry_t reference[$];
-  entry_t reference_head;
+  // Reference queue that shifts towards its head, unlike the ring above, so that every pop is
+  // checked against the oldest entry pushed and not yet popped
+  entry_t        reference       [Depth];
+  logic   [31:0] reference_count;
 
-  always @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reference.delete();
+      reference_count <= '0;
     end else begin
-      if (pop && reference.size() != 0) begin
-        void'(reference.pop_front());
-      end
-      if (push) begin
-        reference.push_back(entry_in);
+      reference_count <= reference_count + 32'(push) - 32'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      if (push && index == reference_count - 32'(pop)) begin
+        reference[index] <= entry_in;
+      end else if (pop && index + 1 < Depth) begin
+        reference[index] <= reference[index+1];
       end
     end
   end
 
-  always_comb begin
-    reference_head = '0;
-    if (reference.size() != 0) begin
-      reference_head = reference[0];
-    end
-  end
+  olv_usrx_fifo_reference_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) == reference_count);
 
   olv_usrx_fifo_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> head == reference_head);
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> head == reference[0]);
 `endif
 
 endmodule
