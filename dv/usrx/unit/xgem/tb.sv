@@ -357,6 +357,17 @@ module tb;
     return beat;
   endfunction
 
+  // Between beats every field is random, the flags included, since nothing may be read there
+  function automatic usrx_beat_t idle_beat();
+    usrx_beat_t beat;
+    beat = noise_beat();
+    beat.payload = 1'($urandom);
+    beat.alloc_first = 1'($urandom);
+    beat.alloc_last = 1'($urandom);
+    beat.burst_last = 1'($urandom);
+    return beat;
+  endfunction
+
   function automatic int unsigned random_gap(input int unsigned busy_percent);
     return ($urandom_range(99, 0) < busy_percent) ? 0 : $urandom_range(3, 1);
   endfunction
@@ -532,7 +543,7 @@ module tb;
       repeat (item.gap) begin
         @(negedge clk);
         beat_valid = 1'b0;
-        beat_in = noise_beat();
+        beat_in = idle_beat();
       end
       @(negedge clk);
       beat_valid = 1'b1;
