@@ -8,11 +8,11 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS --no-implicit-memories gold/olv_gf_table_pkg.sv gold/olv_gf_pkg.sv gold/olv_usrx_pkg.sv gold/fakeregfile_128x64.sv gold/olv_ram_1r1w.sv gold/olv_rs_buf.sv --ignore-assertions --blackboxed-module fakeregfile_128x64 --top olv_rs_buf
+read_slang -U SYNTHESIS --no-implicit-memories gold/olv_gf_table_pkg.sv gold/olv_gf_pkg.sv gold/olv_usrx_pkg.sv gold/fakeregfile_128x64.sv gold/olv_ram_1r1w.sv gold/olv_usrx_fifo.sv gold/olv_rs_buf.sv --ignore-assertions --blackboxed-module fakeregfile_128x64 --top olv_rs_buf
 script step.ys
 rename olv_rs_buf gold
 design -stash gold
-read_slang -U SYNTHESIS --no-implicit-memories gate/olv_gf_table_pkg.sv gate/olv_gf_pkg.sv gate/olv_usrx_pkg.sv gate/fakeregfile_128x64.sv gate/olv_ram_1r1w.sv gate/olv_rs_buf.sv --ignore-assertions --blackboxed-module fakeregfile_128x64 --top olv_rs_buf
+read_slang -U SYNTHESIS --no-implicit-memories gate/olv_gf_table_pkg.sv gate/olv_gf_pkg.sv gate/olv_usrx_pkg.sv gate/fakeregfile_128x64.sv gate/olv_ram_1r1w.sv gate/olv_usrx_fifo.sv gate/olv_rs_buf.sv --ignore-assertions --blackboxed-module fakeregfile_128x64 --top olv_rs_buf
 script step.ys
 rename olv_rs_buf gate
 design -stash gate
@@ -41,10 +41,12 @@ gold/olv_gf_pkg.sv gold/rtl/usrx/olv_gf_pkg.sv
 gold/olv_usrx_pkg.sv gold/rtl/usrx/olv_usrx_pkg.sv
 gold/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_128x64.sv
 gold/olv_ram_1r1w.sv gold/rtl/olv_ram_1r1w.sv
+gold/olv_usrx_fifo.sv gold/rtl/usrx/olv_usrx_fifo.sv
 gold/olv_rs_buf.sv gold/rtl/usrx/olv_rs_buf.sv
 gate/olv_gf_table_pkg.sv gate/rtl/usrx/olv_gf_table_pkg.sv
 gate/olv_gf_pkg.sv gate/rtl/usrx/olv_gf_pkg.sv
 gate/olv_usrx_pkg.sv gate/rtl/usrx/olv_usrx_pkg.sv
 gate/fakeregfile_128x64.sv gate/rtl/macros/fakeregfile_128x64.sv
 gate/olv_ram_1r1w.sv gate/rtl/olv_ram_1r1w.sv
+gate/olv_usrx_fifo.sv gate/rtl/usrx/olv_usrx_fifo.sv
 gate/olv_rs_buf.sv gate/rtl/usrx/olv_rs_buf.sv
