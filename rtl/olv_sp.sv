@@ -46,10 +46,9 @@ module olv_sp
 
   localparam int unsigned RoundW = 2;
   // Quanta carry FracW fraction bits, as rate credits do
-  localparam int unsigned NeedW = LevelWordsW + 1;
-  localparam int unsigned StepW = NeedW + 1;
+  localparam int unsigned StepW = LevelWordsW + 2;
   localparam int unsigned ScaledW = QuantumW + 2;
-  localparam int unsigned DividendW = NeedW + FracW;
+  localparam int unsigned DividendW = StepW - 1;
   localparam logic [RoundW-1:0] LastRound = RoundW'(Config.max_rounds - 1);
 
   typedef enum logic [2:0] {
@@ -72,7 +71,6 @@ module olv_sp
   logic   [QuantumW-1:0] next_quantum_q;
   logic   [QuantumW-1:0] quantum_q;
   logic   [QuantumW-1:0] level_q;
-  logic   [QuantumW-1:0] level_finish_q;
   logic                  finishing_q;
   logic                  probing_q;
   logic                  fresh_q;
@@ -95,9 +93,10 @@ module olv_sp
 
   // Sizing. The sums stay in the sweep's registers until the next round starts, so the sizing
   // and the division read them there: the case is decided in one cycle and registered, and the
-  // divider is loaded in the next. The step operand is E_L + F - R - 1, so that its sign tells
-  // the step up from the step down, its complement is R - E_L - F for the step up, and shifted it
-  // is the 256(E_L + F - R) - 1 whose quotient plus one is the ceiling of the step down.
+  // divider is loaded in the next. The step operand is F + 256(E_L - R) - 1, so that its sign
+  // tells the step up from the step down, its complement is the 256(R - E_L) - F that the step up
+  // divides, and it is itself the F - 256(R - E_L) - 1 whose quotient plus one is the ceiling of
+  // the step down.
   logic [     StepW-1:0] step;
   logic                  step_up;
   logic                  step_mode;
@@ -108,14 +107,22 @@ module olv_sp
   logic [ DividendW-1:0] dividend;
   logic [WeightSumW-1:0] divisor;
 
-  assign step = StepW'(level_extras) + StepW'(level_words) + ~StepW'(room);
+  assign step = StepW'(level_words) + StepW'({level_extras, FracW'(0)}) +
+      ~StepW'({room, FracW'(0)});
   assign step_up = step[StepW-1];
   assign step_mode = first_size_q && level_q != '0 && level_weight != '0;
   assign keep_level = first_size_q && level_q != '0 && level_weight == '0 && step_up;
 
-  // 256(R - E) - S, of which only the low bits of S can leave it positive
-  assign scaled = {2'b0, room, FracW'(0)} - {2'b0, pending_extras, FracW'(0)} -
-      ScaledW'(deficit_sum[QuantumW-1:0]);
+  // 256(R - E) - S, of which only the low bits of S can leave it positive. The fraction byte of S
+  // is taken apart, as a borrow from the whole words, so that the adder spans whole words only.
+  logic [ScaledW-FracW-1:0] scaled_words;
+  logic [        FracW-1:0] scaled_fraction;
+
+  assign scaled_fraction = FracW'(0) - deficit_sum[FracW-1:0];
+  assign scaled_words = (ScaledW - FracW)'(room) - (ScaledW - FracW)'(pending_extras) -
+      (ScaledW - FracW)'(deficit_sum[QuantumW-1:FracW]) -
+      (ScaledW - FracW)'(deficit_sum[FracW-1:0] != '0);
+  assign scaled = {scaled_words, scaled_fraction};
   assign scaled_positive = !scaled[ScaledW-1] && scaled != '0 &&
       deficit_sum[DeficitSumW-1:QuantumW] == '0;
   assign divide = step_mode || (!keep_level && weight_sum != '0 && scaled_positive);
@@ -124,9 +131,9 @@ module olv_sp
     if (!step_mode_q) begin
       dividend = DividendW'(scaled[QuantumW-1:0]);
     end else if (!step_down_q) begin
-      dividend = DividendW'({~step[WordW-1:0], FracW'(0)});
+      dividend = {{(DividendW - QuantumW) {1'b0}}, ~step[QuantumW-1:0]};
     end else begin
-      dividend = {step[NeedW-1:0], {FracW{1'b1}}};
+      dividend = step[DividendW-1:0];
     end
   end
 
@@ -287,7 +294,9 @@ module olv_sp
     end
   end
 
-  // Carried level, set or raised as each round starts, and the level past the resume pointer
+  // Carried level, set or raised as each round starts. The level past the resume pointer comes
+  // from the same adder without a register of its own: its inputs hold still outside the rounds,
+  // and the sweep engine registers it ahead of its multiplier.
   logic [  QuantumW:0] level_sum;
   logic [QuantumW-1:0] level_raised;
 
@@ -297,12 +306,8 @@ module olv_sp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q <= '0;
-      level_finish_q <= '0;
-    end else begin
-      if (round_start) begin
-        level_q <= (round_q == '0) ? quantum_q : level_raised;
-      end
-      level_finish_q <= unfinished_q ? level_raised : level_q;
+    end else if (round_start) begin
+      level_q <= (round_q == '0) ? quantum_q : level_raised;
     end
   end
 
@@ -333,7 +338,7 @@ module olv_sp
   assign unfinished = unfinished_q;
   assign done = done_q && !abandon;
   assign level = level_q;
-  assign level_finish = level_finish_q;
+  assign level_finish = unfinished_q ? level_raised : level_q;
   assign quantum_valid = quantum_valid_q;
 
   // The launched quantum stays in quantum_q through the round, so the report needs no copy
@@ -392,13 +397,13 @@ module olv_sp
   assign first_level = longint'(seen_level_q);
   assign first_level_weight = longint'(seen_level_weight_q);
   assign first_weight = longint'(seen_weight_q);
-  assign first_need = longint'(seen_level_extras_q) + longint'(seen_level_words_q);
-  assign first_room = longint'(seen_room_q);
-  assign first_scaled = 256 * (first_room - longint'(seen_extras_q)) - longint'(seen_deficit_q);
+  assign first_need = 256 * longint'(seen_level_extras_q) + longint'(seen_level_words_q);
+  assign first_room = 256 * longint'(seen_room_q);
+  assign first_scaled = first_room - 256 * longint'(seen_extras_q) - longint'(seen_deficit_q);
   assign later_share = (later_room_q > later_extras_q) ?
       256 * (longint'(later_room_q) - longint'(later_extras_q)) : 0;
   assign launched = longint'(quantum);
-  assign launched_step = 256 * (first_need - first_room);
+  assign launched_step = first_need - first_room;
   assign level_with_quantum = (longint'(level) + launched > QuantumTop) ? QuantumTop :
       longint'(level) + launched;
   assign level_expected = (pass_rounds_q == '0) ? launched : level_with_quantum;
@@ -589,9 +594,16 @@ module olv_sp
   assert property (@(posedge clk) disable iff (!rst_n) !round_start |=> $stable(level));
 
   olv_sp_level_finish_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(level_finish) == (unfinished ? level_with_quantum : longint'(level)));
+
+  // Outside the rounds the level past the resume pointer holds still
+  olv_sp_level_finish_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == StIdle && $past(
       state_q == StIdle
-  ) |-> longint'(level_finish) == (unfinished ? level_with_quantum : longint'(level)));
+  ) |-> $stable(
+      level_finish
+  ));
 
   // A round that the room stopped leaves no room or no weight, so it is the last of its pass
   olv_sp_stop_last_a :
