@@ -223,19 +223,21 @@ The first fresh round of a pass is sized from the assured sweep's sums, and this
 finishing round runs, because the finishing round's sweep clears them. Its quantum then waits in a
 register of its own while the finishing round runs with the saved quantum, and it is launched
 without a second division once the finishing round has reached slot N-1. The step from L is
-signed, so we form E_L + F - R - 1 in one adder. Its sign picks the direction. For a step up its
-complement is R - E_L - F. For a step down, shifted left by eight bits with ones shifted in, it
-is 256(E_L + F - R) - 1, and the quotient of that plus one is the ceiling that the step needs. One
-more adder then gives L + q, or L - q - 1 as L + ~q, whose carry out says whether the step stayed
-at or above 0. A step down whose quotient does not fit 24 bits gives 0. Take the second map of the
-specification's example: E_L + F - R is 24 and W_L is 24, so the divider gets 6,143 and returns
-255, and the quantum is 188,152 - 256 = 187,896. The fallback (256(R - E) - S) / W looks only at
-the low 24 bits of S, because a larger S leaves nothing to divide.
+signed, so we form F + 256(E_L - R) - 1 in one adder (F is already in 1/256 of a word). Its sign
+picks the direction. For a step up its complement is the 256(R - E_L) - F that we divide. For a
+step down it is F - 256(R - E_L) - 1 itself, and the quotient of that plus one is the ceiling that
+the step needs. One more adder then gives L + q, or L - q - 1 as L + ~q, whose carry out says
+whether the step stayed at or above 0. A step down whose quotient does not fit 24 bits gives 0.
+Take the second map of the specification's example: F - 256(R - E_L) is 11,904 and W_L is 24, so
+the divider gets 11,903 and returns 495, and the quantum is 188,152 - 496 = 187,656. The fallback
+(256(R - E) - S) / W looks only at the low 24 bits of S, because a larger S leaves nothing to
+divide.
 
-L and level_finish (L plus the unfinished round's quantum, or L when no round is unfinished) are
-registers that change only while rounds run, so the assured sweep reads them stable. The first
-round of a pass sets L to its quantum and each later one adds its own, saturating, both at the
-round's start. The adder that raises L also feeds level_finish, which follows one cycle later.
+L is a register, and level_finish (L plus the unfinished round's quantum, or L when no round is
+unfinished) comes from the adder that raises L, with no register of its own. Both change only
+while rounds run, so the assured sweep reads them stable and registers them before its
+multiplier. The first round of a pass sets L to its quantum and each later one adds its own,
+saturating, both at the round's start.
 
 Every round visits the slots in index order. When the room stops a round before its last slot,
 the unit keeps the round's quantum and an unfinished flag, and the next pass that runs surplus
