@@ -28,8 +28,9 @@ The same testbench builds at two sizes:
 File list        Configuration
 ================ ============================================================================
 ``tb.f``         the shipped configuration
-``tb_small.f``   8 descriptors, 2 complete bursts, 8 tokens, 2 PLOAMu messages, 16 ONUs and
-                 12-bit counters, so that queues fill and counters saturate within a test
+``tb_small.f``   8 descriptors, 2 complete bursts, 8 tokens, 2 PLOAMu messages, 4 decoded
+                 codewords, 16 ONUs and 12-bit counters, so that queues fill and counters
+                 saturate within a test
 ================ ============================================================================
 
 The tests run with ``make test BLOCK=usrx VARIANT=usrx TEST=<name> SEED=<n>``, and the
