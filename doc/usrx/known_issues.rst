@@ -25,9 +25,10 @@ are marked there as known and named here.
      - Every top-level test of the regression has also run in the coverage simulator with its
        covergroups. ``review_stall_ring`` seed 3 from a random start state stops there at the first
        clock edge in reset, on the top level's assertion ``olv_usrx_no_apb_in_reset_a``. ``pready``
-       starts high in that state and stays high after ``rst_n`` falls, until the first clock edge,
-       where the specification has it low throughout reset. The testbench checks the outputs
-       from the second edge in reset only. The test passes in the regression's simulator.
+       starts high in that state and stays high after ``rst_n`` falls, until the first clock edge.
+       The testbench, as the design review decided, checks the outputs from the second edge in
+       reset only, and the assertion does not wait for it. The test passes in the regression's
+       simulator.
    * - No test drives the delay buffer's record FIFO towards its bound
      - The FIFO is sized from a counting bound (43 records at the shipped sizes, see the
        architecture), and its overflow assertion is on in every test. No top-level test yet
