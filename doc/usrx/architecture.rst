@@ -56,6 +56,13 @@ the parser saying how many descriptors to retire first and what happened to the 
 burst. Keeping the summaries apart from the descriptors lets an event retire any number of old
 bursts in one cycle, while the parser works through their descriptors later at its own pace.
 
+The descriptor and token queues, like the delay buffer's codeword records, are instances of the
+block's one FIFO (``olv_usrx_fifo``). It keeps up to 4,096 bits in flip-flops, where a push is at
+the head in the next cycle. A larger FIFO goes into the 1R1W RAM wrapper and prefetches its oldest
+entries into a four-entry output queue, so its head is still a register, but a push then takes
+four cycles to reach the head (five when the entry shares a RAM row with the one being read). At
+the shipped sizes every queue of the block fits in flip-flops.
+
 The word path counts the matched burst down from its line length and cuts it into codewords of
 54 data and 8 parity words, with a shortened last codeword. Without FEC the same counters cut
 54-word segments, so the buffer can release long unprotected bursts piece by piece. When an
@@ -95,9 +102,10 @@ mismatch. A codeword closed by a cut never reaches the solver. The buffer passes
 received, flagged as damaged.
 
 The delay buffer writes every data word as it arrives into a 1R1W RAM (two fakeregfile macros of
-128 rows by 64 bits, two words a row) and keeps a FIFO of codeword records. It releases the
-oldest codeword when its search is done, reads it out at one word a cycle, XORs in the top
-pattern when the word index matches and pops, and frees the stack at the end. Unprotected
+128 rows by 64 bits, two words a row) and keeps a FIFO of codeword records, one per codeword or
+FEC-off segment and one for a cut that falls between two of them. It releases the oldest codeword
+when its search is done, reads it out at one word a cycle, XORs in the top pattern when the word
+index matches and pops, and frees the stack at the end. Unprotected
 segments are released as they are written, in the same order.
 
 Parser and delineation
@@ -105,10 +113,14 @@ Parser and delineation
 
 The parser consumes one token at a time: first the retired descriptors, each of which becomes an
 empty record (and a missed report at the end of its burst), then the event's own burst. For a
-received burst it walks the corrected words with the burst's descriptors. The header goes through
-the 32-bit HEC decoder, so the word stream is delayed by the decoder's three cycles. PLOAMu
-messages go into a store-and-forward FIFO of whole messages. DBRu words are checked against their
-CRC-8 and the trailer closes the BIP sum. Payload words go on to the delineation as beats, with
+received burst it walks the corrected words with the burst's descriptors. The parser's state
+machine (``olv_usrx_fs``) has three parts of its own. The words enter through
+``olv_usrx_fs_header``, where the header goes through the 32-bit HEC decoder and every word is
+delayed by the decoder's three cycles, so the decode arrives with the header word. A five-entry
+word FIFO behind the delay turns the parser's stalls into ``data_ready``. PLOAMu messages go into
+a store-and-forward FIFO of whole messages (``olv_usrx_fs_ploam``). ``olv_usrx_fs_bip`` keeps
+the BIP sum and the codeword counts of the burst, which the trailer closes. DBRu words are
+checked against their CRC-8 in the state machine. Payload words go on to the delineation as beats, with
 the record of each allocation on its last beat and the report of the burst on its last beat.
 Beats that have no word under them (empty records, the end of a cut allocation) stall the buffer
 for a cycle.
@@ -150,6 +162,23 @@ codeword with 19 zero-grant allocations, followed by minimum bursts, keeps five 
 so the ring has eight. An undescribed event that retires nothing makes no token, so every token
 owns at least one held descriptor and the token queue needs no more entries than the descriptor
 queue.
+
+The codeword-record FIFO of the delay buffer is sized by counting owners rather than by timing.
+Only a matched burst leaves records (an undescribed start drops its words), and a matched burst
+holds at least one descriptor until the parser has taken its last allocation. Once the parser
+has seen a burst's last word, all its records have left, because a record leaves as its last
+word is read. So the bursts with records in the buffer are the one being parsed plus at most
+``desc_depth`` others. Each of them has at most one record shorter than a full codeword: its
+last codeword or segment, or the one closed by a cut, or a lone cut marker. The full records
+other than the oldest still hold all their 54 data words, so there are at most
+``buf_depth / 54 + 1`` of them. The FIFO therefore has ``desc_depth + 1 + buf_depth / 54 + 1``
+entries (``usrx_record_depth`` in the package). At the shipped sizes that is 32 + 1 + 9 + 1 =
+43 records of 10 bits, and 19 in the small test build (``desc_depth`` 8). Parser stalls and the
+credits of the buffer's output only change how long records wait, a full PLOAMu FIFO stalls
+nothing because its messages are dropped, and bursts cut after one word every seven cycles make
+records fastest, but none of these adds an owner. The buffer on its own has no such limit. Its
+unit test holds ``data_ready`` low and fills it with short bursts, so the bound holds there only
+because that test stops short of it.
 
 Every queue carries an assertion that it never overflows, and the top-level tests run the review
 cases (a burst of 3,500 words of full codewords in error, and the full, short, minimum sequence
