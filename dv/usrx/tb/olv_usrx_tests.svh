@@ -1292,8 +1292,9 @@ endtask
 // Cover points that the other tests reach only by chance
 // ---------------------------------------------------------------------------
 
-// Every error class in the data and in the parity of a full last codeword, last codewords of one
-// word, two words and a full codeword, and bursts cut by the lost event of the next one
+// A reset while the decoder holds a burst, every error class in the data and in the parity of a
+// full last codeword, last codewords of one word, two words and a full codeword, and bursts cut
+// by the lost event of the next one
 task automatic test_cover_corners();
   usrx_plan plan;
   int counts[6] = '{1, 8, 15, 16, 17, 24};
@@ -1485,6 +1486,7 @@ task automatic race_counter(race_stimulus_e kind, counter_e index);
   logic [ApbAddrW-1:0] addr = RegCounter + ApbAddrW'(4 * index);
   longint delay, first_delay, irq_delay;
   int base, first_seen = -1, last_kept = -100;
+  string report_note = "";
   bit lost = 0;
 
   // The report's delay, for counters of reports
@@ -1536,14 +1538,13 @@ task automatic race_counter(race_stimulus_e kind, counter_e index);
           ));
     if (value == 0) lost = 1;
   end
+  if (first_delay >= 0) report_note = $sformatf("; report at +%0d", first_delay);
   figure($sformatf("clear_race_%s", index.name()), $sformatf(
          "a clear at +%0d keeps the event, at +%0d loses it; reads see it from +%0d%s",
          last_kept,
          last_kept + 1,
          first_seen,
-         first_delay >= 0 ? $sformatf(
-             "; report at +%0d", first_delay
-         ) : ""
+         report_note
          ));
 endtask
 
@@ -1563,28 +1564,23 @@ task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] mask = 32'd1 << cause;
   longint delay, irq_delay, set_cycle, expected;
+  string report_note = "";
   bit kept;
 
   env.reg_write(RegIrqMask, mask);
   race_run(kind, RegId, 0, '0, 2, value, delay, irq_delay);
   set_cycle = irq_delay;
   expected  = (kind == RaceLostBurst) ? delay + 1 : 1;
+  if (delay >= 0) report_note = $sformatf(", report at +%0d", delay);
   env.check(set_cycle == expected, $sformatf(
             "race cause %s: irq high from cycle +%0d after the event, expected +%0d%s",
             cause.name(),
             set_cycle,
             expected,
-            delay >= 0 ? $sformatf(
-                " (report at +%0d)", delay
-            ) : ""
+            report_note
             ));
   figure($sformatf("irq_cycle_%s", cause.name()), $sformatf(
-         "irq high from cycle +%0d after the event%s",
-         set_cycle,
-         delay >= 0 ? $sformatf(
-             ", report at +%0d", delay
-         ) : ""
-         ));
+         "irq high from cycle +%0d after the event%s", set_cycle, report_note));
   if (set_cycle < 1) return;
 
   // The cause is set at the edge that opens cycle set_cycle
