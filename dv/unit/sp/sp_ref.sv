@@ -105,7 +105,11 @@ package sp_ref;
       return result;
     end
 
-    if (!open_for_surplus(slot)) return result;
+    // A slot that its demand or maximum has stopped keeps what it is owed, unless its weight is 0
+    if (!open_for_surplus(slot)) begin
+      result.deficit = (slot.weight == 0) ? 0 : slot.deficit;
+      return result;
+    end
 
     result.open = 1;
     allowance = open_turn ? longint'(slot.deficit) :
@@ -126,16 +130,26 @@ package sp_ref;
     result.alloc = grant > 0;
     result.data = int'(grant);
 
-    // A T-CONT that takes the rest of its demand or maximum keeps at most one quantum
+    // A grant of the whole remaining demand or maximum clears the deficit once the record meets G,
+    // and below G keeps up to one more such grant
     rest = allowance - 256 * grant;
     whole = grant == demand_left(slot) || grant == maximum_left(slot);
-    if (whole && rest > longint'(slot.weight) * quantum) rest = longint'(slot.weight) * quantum;
+    if (whole && longint'(slot.words) + grant >= min_grant) rest = 0;
+    else if (whole && rest > 256 * grant) rest = 256 * grant;
     result.deficit = int'(rest);
     result.joins   = demand_left(slot) > grant && maximum_left(slot) > grant;
     return result;
   endfunction
 
-  // Quantum of the first fresh round, from the carried level L and the sums of the assured sweep
+  // What a slot whose candidate at level L passes the minimum-grant test adds to F: its allowance
+  // at L with its fraction, up to its remaining words
+  function automatic longint unsigned level_share(input slot_t slot,
+                                                  input longint unsigned level_allowance);
+    return least(level_allowance, 256 * least(demand_left(slot), maximum_left(slot)));
+  endfunction
+
+  // Quantum of the first fresh round, from the carried level L and the sums of the assured sweep.
+  // F is in 1/256 of a word.
   function automatic longint unsigned first_quantum(
       input longint unsigned level, input longint unsigned room, input longint unsigned extras,
       input longint unsigned weight_sum, input longint unsigned deficit_sum,
@@ -145,13 +159,13 @@ package sp_ref;
     longint unsigned step;
     longint signed   spare;
 
-    need = level_extras + level_words;
+    need = 256 * level_extras + level_words;
     if (level > 0 && level_weight > 0) begin
-      if (need <= room) return saturate(level + 256 * (room - need) / level_weight);
-      step = (256 * (need - room) + level_weight - 1) / level_weight;
+      if (need <= 256 * room) return saturate(level + (256 * room - need) / level_weight);
+      step = (need - 256 * room + level_weight - 1) / level_weight;
       return (step >= level) ? 0 : level - step;
     end
-    if (level > 0 && need <= room) return level;
+    if (level > 0 && need <= 256 * room) return level;
     if (weight_sum == 0) return 0;
     spare = 256 * (longint'(room) - longint'(extras)) - longint'(deficit_sum);
     return (spare <= 0) ? 0 : saturate(longint'(spare) / weight_sum);
@@ -169,9 +183,9 @@ package sp_ref;
       input longint unsigned level, input longint unsigned room, input longint unsigned level_words,
       input longint unsigned level_weight, input longint unsigned level_extras);
     if (level > 0 && level_weight > 0) begin
-      return (level_extras + level_words <= room) ? RuleStepUp : RuleStepDown;
+      return (256 * level_extras + level_words <= 256 * room) ? RuleStepUp : RuleStepDown;
     end
-    if (level > 0 && level_extras + level_words <= room) return RuleStay;
+    if (level > 0 && 256 * level_extras + level_words <= 256 * room) return RuleStay;
     return RuleFallback;
   endfunction
 

@@ -519,6 +519,7 @@ module tb;
     longint unsigned finish_level;
     longint unsigned at_level;
     longint unsigned words_at_level;
+    longint unsigned level_allowance;
     slot_t view;
 
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
@@ -592,9 +593,10 @@ module tb;
       frame_sums.deficit_sum += tc_deficit[slot];
       at_level = (m_unfinished && slot >= m_pointer && !(slot == m_pointer && m_turn_open)) ?
           finish_level : m_level;
-      words_at_level = candidate(view, allowance_at(view.deficit, view.weight, at_level));
+      level_allowance = allowance_at(view.deficit, view.weight, at_level);
+      words_at_level = candidate(view, level_allowance);
       if (passes(view, words_at_level, min_grant)) begin
-        frame_sums.level_words += words_at_level;
+        frame_sums.level_words += level_share(view, level_allowance);
         frame_sums.level_extras =
             add_word(frame_sums.level_extras, owed_extras(slot, tc_open_seen[slot], onu_counted_l));
       end
@@ -831,18 +833,19 @@ module tb;
       default: sums.level_weight = (sums.weight > 0) ? $urandom_range(1, int'(sums.weight)) : 0;
     endcase
     sums.level_extras = pick_extras(sums.room);
+    // 256 E_L + F, in 1/256 of a word, around 256 R
     case ($urandom_range(
         7
     ))
-      0: need = sums.room;
-      1: need = sums.room + $urandom_range(1, 3);
-      2: need = (sums.room > 3) ? sums.room - $urandom_range(1, 3) : 0;
-      3: need = LevelWordsTop + WordTop;
-      4: need = sums.level_extras;
-      default: need = sums.level_extras + $urandom_range(2 * int'(sums.room) + 1);
+      0: need = 256 * sums.room;
+      1: need = 256 * sums.room + $urandom_range(1, 300);
+      2: need = (sums.room > 2) ? 256 * sums.room - $urandom_range(1, 300) : 0;
+      3: need = LevelWordsTop + 256 * WordTop;
+      4: need = 256 * sums.level_extras;
+      default: need = 256 * sums.level_extras + $urandom_range(512 * int'(sums.room) + 1);
     endcase
-    if (need < sums.level_extras) need = sums.level_extras;
-    sums.level_words = need - sums.level_extras;
+    if (need < 256 * sums.level_extras) need = 256 * sums.level_extras;
+    sums.level_words = need - 256 * sums.level_extras;
     if (sums.level_words > LevelWordsTop) sums.level_words = LevelWordsTop;
     return sums;
   endfunction
@@ -1104,12 +1107,13 @@ module tb;
   endtask
 
   // Put the carried level at a value up to 256 (2^16 - 1) with a pass of one round sized by the
-  // fallback rule: F over the room, W_L = 0, W = 1, E = 0 and S = 256 R - target
+  // fallback rule: F over 256 R, W_L = 0, W = 1, E = 0 and S = 256 R - target
   task automatic set_level(input longint unsigned target);
     round_end_t plan[$];
+    sums_t sums;
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed($sformatf("level set to %0d", target), assured(
-             WordTop, 0, 1, 256 * WordTop - target, WordTop + 1, 0, 0), plan, target, target);
+    sums = assured(WordTop, 0, 1, 256 * WordTop - target, 256 * (WordTop + 1), 0, 0);
+    directed($sformatf("level set to %0d", target), sums, plan, target, target);
   endtask
 
   task automatic run_level();
@@ -1117,53 +1121,63 @@ module tb;
     longint unsigned big;
     sums_t sums;
 
-    // The worked example of the specification: the first map after reset, then the step down,
-    // then a population that stays at the level
+    // The worked example of the specification: the first map after reset, the step down, the
+    // step up, and then a population that stays at the level. F is in 1/256 of a word, and every
+    // capped slot keeps a deficit of 2,560.
     plan.push_back(ended(16_992, 0, 24, 0, 0));
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("example, first map", assured(38_880, 11_264, 1024, 0, 0, 0, 0), plan, 6_904, 188_152);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("example, second map", assured(38_880, 11_264, 1024, 24 * 248, 27_640, 24, 11_264),
-             plan, 187_896, 187_896);
+    directed("example, second map", assured(
+             38_880, 11_264, 1024, 2_560_000 + 24 * 248, 7_081_600, 24, 11_264), plan, 187_656,
+             187_656);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("example, third map", assured(38_880, 11_264, 1024, 24 * 240, 27_616, 24, 11_264),
-             plan, 187_896, 187_896);
+    directed("example, third map", assured(
+             38_880, 11_264, 1024, 2_560_000, 2_560_000 + 24 * 187_656, 24, 11_264), plan, 187_904,
+             187_904);
+    plan.push_back(ended(0, 0, 0, 0, 0));
+    directed("example, fourth map", assured(
+             38_880, 11_264, 1024, 2_560_000, 2_560_000 + 24 * 187_904, 24, 11_264), plan, 187_904,
+             187_904);
 
-    // Step up, and a step up past the top of the field
+    // Step up with a fraction in F, and a step up past the top of the field
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("step up", assured(1000, 10, 40, 0, 700, 3, 90), plan, 187_896 + 256 * 210 / 3,
-             187_896 + 256 * 210 / 3);
+    directed("step up", assured(1000, 10, 40, 0, 256 * 700 + 5, 3, 90), plan,
+             187_904 + (256 * 210 - 5) / 3, 187_904 + (256 * 210 - 5) / 3);
     set_level(UnitMax - 1000);
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("step up saturated", assured(WordTop, 0, 5, 0, 0, 1, 0), plan, UnitMax, UnitMax);
 
-    // Signed step down, rounded up, and floored at 0
+    // Signed step down, rounded up, with E_L above R, and floored at 0
     set_level(5000);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("step down", assured(100, 0, 7, 0, 101, 7, 3), plan, 5000 - (256 * 4 + 6) / 7,
-             5000 - (256 * 4 + 6) / 7);
+    directed("step down", assured(100, 0, 7, 0, 256 * 101 + 6, 7, 3), plan,
+             5000 - (256 * 4 + 6 + 6) / 7, 5000 - (256 * 4 + 6 + 6) / 7);
+    set_level(5000);
+    plan.push_back(ended(0, 0, 0, 0, 0));
+    directed("step down with E_L above R", assured(100, 0, 7, 0, 0, 64, 101), plan, 5000 - 256 / 64,
+             5000 - 256 / 64);
     set_level(5000);
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("step down floored at 0", assured(100, 0, 7, 0, LevelWordsTop, 1, WordTop), plan, 0,
              0);
     set_level(5000);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("step down to exactly 0", assured(100, 0, 70, 0, 1350, 64, 0), plan, 0, 0);
+    directed("step down to exactly 0", assured(100, 0, 70, 0, 25_600 + 320_000, 64, 0), plan, 0, 0);
 
     // W_L = 0 both ways: the level stays when its words fit, else the fallback
     set_level(70_000);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("W_L = 0, words fit", assured(500, 20, 9, 0, 480, 0, 20), plan, 70_000, 70_000);
+    directed("W_L = 0, words fit", assured(500, 20, 9, 0, 256 * 480, 0, 20), plan, 70_000, 70_000);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("W_L = 0, words over the room", assured(500, 20, 9, 1000, 481, 0, 20), plan,
+    directed("W_L = 0, words over the room", assured(500, 20, 9, 1000, 256 * 480 + 1, 0, 20), plan,
              (256 * 480 - 1000) / 9, (256 * 480 - 1000) / 9);
 
     // L = 0 takes the fallback even with level sums that would step
     set_level(0);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("L = 0", assured(300, 44, 5, 17, 100, 5, 10), plan, (256 * 256 - 17) / 5,
+    directed("L = 0", assured(300, 44, 5, 17, 25_600, 5, 10), plan, (256 * 256 - 17) / 5,
              (256 * 256 - 17) / 5);
-    set_level(0);
 
     // Fallback floored at 0: E above R, and S above 256 (R - E)
     set_level(0);
@@ -1203,11 +1217,11 @@ module tb;
     directed("round cut", assured(900, 0, 1, 256 * 900 - 9000, 0, 0, 1), plan, 9000, 9000);
     plan.push_back(ended(300, 0, 2, 0, 0));
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("finishing round, then a fresh one", assured(400, 0, 4, 0, 100, 4, 0), plan,
+    directed("finishing round, then a fresh one", assured(400, 0, 4, 0, 25_600, 4, 0), plan,
              9000 + 256 * 300 / 4, 9000 + 9000 + 256 * 300 / 4);
     big = 9000 + 9000 + 256 * 300 / 4;
     plan.push_back(ended(0, 0, 0, 1, 0));
-    directed("round stopped by the room", assured(900, 0, 3, 0, 900, 3, 0), plan, big, big);
+    directed("round stopped by the room", assured(900, 0, 3, 0, 256 * 900, 3, 0), plan, big, big);
     plan.push_back(ended(0, 0, 0, 1, 1));
     directed("finishing round cut again", assured(500, 0, 3, 0, 0, 0, 0), plan, 0, big);
     plan.push_back(ended(0, 0, 0, 0, 0));
