@@ -811,6 +811,7 @@ module tb;
     slot_t           view;
     longint unsigned at_level;
     longint unsigned words;
+    longint unsigned allowance;
     bit              finish_side;
     view = view_of(slot);
     m_weight += int'(view.weight);
@@ -820,10 +821,11 @@ module tb;
     if (finish_side) reach.level_finish_slots++;
     if (m_unfinished && slot == m_resume && m_turn_open) reach.level_open_turns++;
     at_level = finish_side ? model_level_finish() : m_level;
-    words = sp_ref::candidate(view, sp_ref::allowance_at(view.deficit, view.weight, at_level));
+    allowance = sp_ref::allowance_at(view.deficit, view.weight, at_level);
+    words = sp_ref::candidate(view, allowance);
     if (sp_ref::passes(view, words, int'(sched.min_grant))) begin
       reach.level_passing++;
-      m_level_words += longint'(words);
+      m_level_words += longint'(sp_ref::level_share(view, allowance));
       level_join_extras(slot);
     end
     if (words < sp_ref::demand_left(view) && words < sp_ref::maximum_left(view)) begin
