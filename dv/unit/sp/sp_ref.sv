@@ -168,7 +168,7 @@ package sp_ref;
     if (level > 0 && need <= 256 * room) return level;
     if (weight_sum == 0) return 0;
     spare = 256 * (longint'(room) - longint'(extras)) - longint'(deficit_sum);
-    return (spare <= 0) ? 0 : saturate(longint'(spare) / weight_sum);
+    return (spare <= 0) ? 0 : saturate(unsigned'(spare) / weight_sum);
   endfunction
 
   // Which of the four rules sized the first fresh round

@@ -1041,8 +1041,9 @@ module tb;
              skipped_passes, aborted_passes, cut_passes, drained_passes);
     $display("%s: finishing rounds %0d (%0d alone, %0d followed by a fresh round)", label,
              finishing_rounds, finishing_only, fresh_after_finishing);
-    foreach (round_hist[count])
-    $display("%s: %0d rounds in %0d passes", label, count, round_hist[count]);
+    foreach (round_hist[count]) begin
+      $display("%s: %0d rounds in %0d passes", label, count, round_hist[count]);
+    end
     $display("%s: later rounds %0d, %0d, %0d; a round started at most %0d cycles after %s", label,
              later_rounds[1], later_rounds[2], later_rounds[3], latency_worst, "its sizing began");
     $display("%s: a pass's first round started at most %0d cycles after the pass start", label,
