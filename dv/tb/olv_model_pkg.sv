@@ -1184,22 +1184,27 @@ package olv_model_pkg;
       extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
     endfunction
 
-    // Sums at the carried level for the first fresh round: S, F, E_L and W_L. A slot at or past
-    // the resume pointer of an unfinished round also gets that round's quantum, unless its turn
-    // is open.
+    // Sums at the carried level for the first fresh round: S, F, E_L and W_L, with F in 1/256 of
+    // a word. A slot at or past the resume pointer of an unfinished round also gets that round's
+    // quantum, unless its turn is open.
     function void gather_level(int slot, ref bit counted[]);
       model_tcont_conf_t conf = live_tcont[slot];
       int granted = slot_state[slot].grant;
       int deficit = slot_state[slot].deficit;
       int reach = level;
+      int allowance;
       int candidate;
+      longint rest_words;
       if (!open_for_surplus(slot)) return;
       deficit_sum += deficit;
       if (unfinished && slot >= resume && !(turn_open && slot == resume))
         reach = saturate_fraction(longint'(level) + longint'(unfinished_quantum));
-      candidate = candidate_of(slot, allowance_of(deficit, conf.weight, reach));
+      allowance  = allowance_of(deficit, conf.weight, reach);
+      candidate  = candidate_of(slot, allowance);
+      rest_words = min2(slot_state[slot].demand - granted, conf.max_words - granted);
       if (passes_min_grant(slot, candidate)) begin
-        level_words += candidate;
+        level_words += (longint'(allowance) < FractionScale * rest_words) ? longint'(allowance) :
+            FractionScale * rest_words;
         level_extras = min2(level_extras + pending_extras_of(slot, counted), WordLimit);
       end
       if (candidate < slot_state[slot].demand - granted && candidate < conf.max_words - granted)
@@ -1208,17 +1213,15 @@ package olv_model_pkg;
 
     // Quantum of the first fresh round: a step from the carried level, or from zero
     function int level_quantum();
-      longint need = longint'(level_extras) + level_words;
-      if (level > 0 && level_weight > 0 && need <= room)
-        return saturate_fraction(
-            longint'(level) + (longint'(FractionScale) * (room - need)) / level_weight
-        );
+      longint need = longint'(FractionScale) * level_extras + level_words;
+      longint space = longint'(FractionScale) * room;
+      if (level > 0 && level_weight > 0 && need <= space)
+        return saturate_fraction(longint'(level) + (space - need) / level_weight);
       if (level > 0 && level_weight > 0)
         return saturate_fraction(
-            longint'(level) - (longint'(FractionScale) * (need - room) + level_weight - 1) /
-            level_weight
+            longint'(level) - (need - space + level_weight - 1) / level_weight
         );
-      if (level > 0 && need <= room) return level;
+      if (level > 0 && need <= space) return level;
       if (weight_sum == 0) return 0;
       return saturate_fraction(
           (longint'(FractionScale) * (room - pending_extras) - deficit_sum) / weight_sum
@@ -1370,13 +1373,13 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        // A T-CONT that its demand or maximum stops keeps at most one quantum, so one capped
-        // below the minimum grant is not held under its share
+        // A whole grant on a record below the minimum grant keeps up to one more such grant,
+        // since such a T-CONT takes its whole maximum only every few frames
         rest = allowance - FractionScale * words;
         if (words == demand - granted || words == max_words - granted)
-          rest = min2(rest, allowance_of(0, conf.weight, quantum));
+          rest = (granted + words >= min_grant) ? 0 : min2(rest, FractionScale * words);
         slot_state[slot].deficit = rest;
-      end else slot_state[slot].deficit = 0;
+      end else if (conf.weight == 0) slot_state[slot].deficit = 0;
     endfunction
 
     // Packing

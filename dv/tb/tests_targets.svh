@@ -340,8 +340,8 @@ endtask
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
 // QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
-// steady: the first fresh round's quantum stays within one word of 187,896 (the example's third
-// map), and less than the minimum grant and one burst's extras stay idle.
+// steady: the first fresh round's quantum stays within one word of 187,904 (the example's level
+// from its fourth map on), and less than the minimum grant and one burst's extras stay idle.
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
                                    inout int measured);
   for (int index = 0; index < maps; index++) begin
@@ -360,8 +360,8 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
               "LEVEL %0d, the model's carried level %0d", level, env.model.carried_level()));
 
     if (worked) begin
-      env.check(shown >= 187896 - 256 && shown <= 187896 + 256, $sformatf(
-                "%s: QUANTUM %0d, the worked example steadies at 187,896", label, shown));
+      env.check(shown >= 187904 - 256 && shown <= 187904 + 256, $sformatf(
+                "%s: QUANTUM %0d, the worked example steadies at 187,904", label, shown));
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));

@@ -147,13 +147,12 @@ module tb;
     expect_value("report deadline misses", model.counter(CntDeadlineMiss), 1);
     expect_value("report fallbacks", model.counter(CntFallback), 1);
 
-    // Demand 420 and 420 data words granted. Map 103 left a deficit of
-    // Q - 256 * 300, and map 104 at Q = L saturates the allowance at
-    // 2^24 - 1; taking the whole demand keeps at most one quantum, Q.
+    // Demand 420 and 420 data words granted. The grant took the whole
+    // demand on a record of at least 16 words, so no deficit.
     model.read_tcont(1029, read_back, found);
     expect_value("report read found", found, 1);
     expect_value("report read demand and grant", read_back[8], 420 | (420 << 16));
-    expect_value("report read deficit", read_back[9], 256 * 38689);
+    expect_value("report read deficit", read_back[9], 0);
     expect_value("report read live identity", read_back[4],
                  1029 | (3 << 16) | (1 << 24) | (1 << 27));
 
@@ -402,8 +401,8 @@ module tb;
     expect_value("monitor unprovisioned", model.counter(CntDropUnprov), 2);
   endtask
 
-  // Weighted surplus with deficits in 1/256 of a word, held grants, a step down from the carried
-  // level and a cut whose open turn is finished from its deficit alone, small configuration
+  // Weighted surplus with deficits in 1/256 of a word, held grants, steps down from the carried
+  // level and finishing rounds, small configuration
   task automatic weighted_surplus();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
     int unsigned read_back[10];
@@ -452,40 +451,43 @@ module tb;
     expect_value("weights deficit 301", read_back[9], 96);
 
     // Map 302: demands 4501, 4001 and 2501, S = 224 + 192 + 96 = 512. At
-    // L = 127,968 the candidates are 500, 1000 and 2499 (all below their
-    // demand), so F = 3,999, E_L = 3 and W_L = 8, and E_L + F exceeds R by 2:
-    // Q = 127,968 - ceil(256 * 2 / 8) = 127,904. The finishing round at 32
-    // visits slots 4 to 63 only and sets L to 32. The fresh round gives 1 500
-    // (deficit 128, R 3499) and 2 exactly 1000 (deficit 0, R 2498). 3 has
-    // 639,616, a candidate of 2498 that does not fit with its DBRu, so it is
-    // cut to 2497 with 384 kept, P = 3 and its turn open.
+    // L = 127,968 the allowances are 128,192, 256,128 and 639,936 (all short
+    // of their demand), so F = 1,024,256 in 1/256 of a word, E_L = 3 and
+    // W_L = 8, and F exceeds 256 * (R - E_L) = 1,023,232 by 1,024:
+    // Q = 127,968 - 1,024 / 8 = 127,840. The finishing round at 32 visits
+    // slots 4 to 63 only and sets L to 32. The fresh round gives 1 500 (deficit
+    // 64, R 3499), 2 999 (deficit 128, R 2499) and 3 2497 with its DBRu
+    // (deficit 64, R 1). The next fresh round at 32 holds all three, and the
+    // last one at 32 gives slot 2 one word, which ends the room at P = 3.
     model.strobe(301, OutcomeNormal);
     expect_maps(
         model, "weights map 302",
         '{record(3, 0, 2498, 1, 0, 0), record(2, 2498, 1001, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
         no_records);
     expect_value("weights finishing 302", model.finishing_round(), 1);
-    expect_value("weights quantum 302", model.quantum(), 127904);
+    expect_value("weights rounds 302", model.rounds_run(), 4);
+    expect_value("weights quantum 302", model.quantum(), 127840);
     expect_value("weights round 1 quantum 302", model.round_quantum(1), 32);
-    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 127904);
-    expect_value("weights largest quantum 302", model.largest_quantum(), 127904);
+    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 127840);
+    expect_value("weights largest quantum 302", model.largest_quantum(), 127840);
     expect_value("weights level 302", model.carried_level(), 127936);
     expect_value("weights resume 302", model.resume_pointer(), 3);
-    expect_value("weights turn 302", model.resume_turn_open(), 1);
+    expect_value("weights turn 302", model.resume_turn_open(), 0);
     expect_value("weights unfinished 302", model.round_unfinished(), 1);
-    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 127904);
+    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 32);
     model.read_tcont(2, read_back, found);
     expect_value("weights deficit 302", read_back[9], 0);
     model.read_tcont(3, read_back, found);
-    expect_value("weights open slot deficit 302", read_back[9], 384);
+    expect_value("weights held deficit 302", read_back[9], 224);
     expect_value("weights demand 302", read_back[8] & 'hFFFF, 2501);
 
-    // Map 303 after new reports of 5000: demands 4500, 4000 and 2503. The
-    // open slot 3 is counted at L alone, so the candidates at L = 127,936
-    // are 500, 999 and 2500: F = 3,999, and Q = 127,936 - 64 = 127,872. In the
-    // finishing round slot 3 has its deficit alone, 384, a candidate of 1
-    // word on an empty record, and is held. The fresh round gives 1 500
-    // (deficit 0), 2 999 (deficit 0) and cuts 3 at 2498 of 2499, keeping 256.
+    // Map 303 after new reports of 5000: demands 4500, 4000 and 2503. Slot 3
+    // is at P and counts at L + 32: F = 128,064 + 255,872 + 640,064 exceeds
+    // 1,023,232 by 768, and Q = 127,936 - 96 = 127,840. In the finishing
+    // round slot 3 has 224 + 5 * 32 = 384, a candidate of 1 word on an empty
+    // record, and is held. The fresh round gives 1 499 (deficit 224), 2 998
+    // (deficit 192) and 3 2498 (deficit 96, R 2), and the next one at 64
+    // gives 1 and 2 one word each and ends the room at P = 3.
     model.status(301, 1, 301, 1, 5000, 0, 1);
     model.status(301, 2, 301, 1, 5000, 0, 1);
     model.status(301, 3, 301, 1, 5000, 0, 1);
@@ -494,13 +496,15 @@ module tb;
         model, "weights map 303",
         '{record(3, 0, 2499, 1, 0, 0), record(2, 2499, 1000, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
         no_records);
-    expect_value("weights quantum 303", model.quantum(), 127872);
-    expect_value("weights round 1 quantum 303", model.round_quantum(1), 127904);
-    expect_value("weights level 303", model.carried_level(), 255776);
+    expect_value("weights quantum 303", model.quantum(), 127840);
+    expect_value("weights round 1 quantum 303", model.round_quantum(1), 32);
+    expect_value("weights level 303", model.carried_level(), 127936);
     expect_value("weights resume 303", model.resume_pointer(), 3);
-    expect_value("weights turn 303", model.resume_turn_open(), 1);
+    expect_value("weights turn 303", model.resume_turn_open(), 0);
     model.read_tcont(3, read_back, found);
-    expect_value("weights open slot deficit 303", read_back[9], 256);
+    expect_value("weights held then granted deficit 303", read_back[9], 96);
+    model.read_tcont(1, read_back, found);
+    expect_value("weights deficit 303", read_back[9], 32);
   endtask
 
   // A second surplus round, small configuration
@@ -707,13 +711,14 @@ module tb;
     expect_value("cut unfinished 3", model.round_unfinished(), 1);
 
     // Map 4: new reports of 4000 and 3000 with h0 = 0, R = 3900 after the
-    // fixed grant, S = 168 + 255. Slot 4 is below P and counts at L: 2587.
-    // Slot 9 is past P and counts at L + 85: 1294. F = 3881 and E_L = 22
-    // exceed R by 3, so Q = 331,092 - ceil(768 / 3) = 330,836. The finishing
-    // round at 85 passes over slot 4 and holds slot 9 at 340 (one word on an
-    // empty record). The fresh round gives slot 4 2585 (deficit 80, R 1314)
-    // and slot 9 1293, which with its DBRu and overhead takes R to 0 (deficit
-    // 168), so the round is unfinished at P = 10.
+    // fixed grant, S = 168 + 255. Slot 4 is below P and counts at L with
+    // 662,352, slot 9 is past P and counts at L + 85 with 331,432. F exceeds
+    // 256 * (R - E_L) = 992,768 by 1,016, so Q = 331,092 - ceil(1,016 / 3) =
+    // 330,753. The finishing round at 85 passes over slot 4 and holds slot 9
+    // at 340 (one word on an empty record). The fresh round gives slot 4 2584
+    // (deficit 170, R 1315) and slot 9 1293 with its DBRu and overhead
+    // (deficit 85, R 1). The next round at 85 gives slot 4 one word, which
+    // ends the room at P = 5.
     model.status(2, 4, 2, 1, 4000, 0, 1);
     model.status(2, 9, 2, 1, 3000, 0, 1);
     model.strobe(3, OutcomeNormal);
@@ -725,19 +730,20 @@ module tb;
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
     expect_value("cut finishing 4", model.finishing_round(), 1);
-    expect_value("cut quantum 4", model.quantum(), 330836);
+    expect_value("cut quantum 4", model.quantum(), 330753);
+    expect_value("cut rounds 4", model.rounds_run(), 3);
     expect_value("cut round 1 quantum 4", model.round_quantum(1), 85);
-    expect_value("cut round 2 quantum 4", model.round_quantum(2), 330836);
-    expect_value("cut largest quantum 4", model.largest_quantum(), 330836);
-    expect_value("cut level 4", model.carried_level(), 330921);
+    expect_value("cut round 2 quantum 4", model.round_quantum(2), 330753);
+    expect_value("cut largest quantum 4", model.largest_quantum(), 330753);
+    expect_value("cut level 4", model.carried_level(), 330923);
     expect_value("cut surplus 4", model.surplus_words(9), 1293);
-    expect_value("cut resume 4", model.resume_pointer(), 10);
+    expect_value("cut resume 4", model.resume_pointer(), 5);
     expect_value("cut turn 4", model.resume_turn_open(), 0);
-    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 330836);
+    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 85);
     model.read_tcont(4, read_back, found);
-    expect_value("cut passed-over deficit 4", read_back[9], 80);
+    expect_value("cut deficit of slot 4, 4", read_back[9], 84);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 4", read_back[9], 168);
+    expect_value("cut deficit 4", read_back[9], 85);
 
     // Slot 4 goes to Alloc-ID 68 on the same ONU. The commit resets its
     // state, deficit included, and leaves the record of Alloc-ID 4 stored,
@@ -750,17 +756,17 @@ module tb;
     push(model, 3, OpCommit);
 
     // Map 5: slot 9 reports 3000, less h0 1293 gives 1707, and it is the
-    // only one in W. At L = 330,921 it reaches 1293 of its 1707, so F = 1293,
-    // E_L = 21, W_L = 1 and the step up gives Q = 330,921 + 256 * 2586 =
-    // 992,937. The finishing round at 330,836 finds no open slot from P = 10
-    // on, and the fresh round gives slot 9 the rest of its demand, keeping
-    // 168 + 992,937 - 256 * 1707 = 556,113, below one quantum.
+    // only one in W. Past P it counts at L + 85 with 331,093 of its 1707
+    // words, so F = 331,093, E_L = 21, W_L = 1 and the step up gives
+    // Q = 330,923 + 256 * 3879 - 331,093 = 992,854. The finishing round at 85
+    // holds slot 9 at 170, and the fresh round gives it the rest of its
+    // demand on a record above 16 words, so its deficit is 0.
     model.strobe(4, OutcomeNormal);
     expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1708, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 5", model.quantum(), 992937);
+    expect_value("cut quantum 5", model.quantum(), 992854);
     expect_value("cut rounds 5", model.rounds_run(), 2);
-    expect_value("cut level 5", model.carried_level(), 330836 + 992937);
+    expect_value("cut level 5", model.carried_level(), 85 + 992854);
     expect_value("cut unfinished 5", model.round_unfinished(), 0);
     expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
     expect_value("cut resume 5", model.resume_pointer(), 10);
@@ -769,7 +775,7 @@ module tb;
     expect_value("cut renewed slot", read_back[8], 0);
     expect_value("cut renewed deficit", read_back[9], 0);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 5", read_back[9], 556113);
+    expect_value("cut deficit 5", read_back[9], 0);
   endtask
 
   // The worked example of the specification at full size: 1,000 T-CONTs capped at 10 words and
@@ -805,9 +811,11 @@ module tb;
     expect_value("water fill end", cursor, FullFrame);
 
     // Map 2 from L = 0: E = 11,264 for 256 bursts and 1,024 DBRu words, so
-    // Q = floor(256 * 27,616 / 1,024) = 6,904. An uncapped slot takes 26 and
-    // keeps 248. Round 2 has R = 16,992, W = 24, E = 0, Q = 181,248, and each
-    // uncapped slot takes 708 more and fills the frame at slot N-1.
+    // Q = floor(256 * 27,616 / 1,024) = 6,904. A capped slot takes its 10
+    // words on a record below 16 and keeps 2,560, one more such grant. An
+    // uncapped slot takes 26 and keeps 248. Round 2 has R = 16,992, W = 24,
+    // E = 0, Q = 181,248, and each uncapped slot takes 708 more and fills the
+    // frame at slot N-1.
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(0, alloc_id, 0, 1, 60000, 0, 1);
     model.strobe(1, OutcomeNormal);
@@ -825,34 +833,44 @@ module tb;
     model.read_tcont(1023, read_back, found);
     expect_value("water fill deficit 2", read_back[9], 248);
     model.read_tcont(5, read_back, found);
-    expect_value("water fill capped deficit 2", read_back[9], 0);
+    expect_value("water fill capped deficit 2", read_back[9], 2560);
 
-    // Map 3: at L = 188,152 an uncapped slot reaches floor(188,400 / 256) =
-    // 735, so F = 27,640 and E_L = 11,264 exceed R = 38,880 by 24 with
-    // W_L = 24. The step down gives Q = 188,152 - 256 = 187,896, one round
-    // of 734 words with 240 kept, and the frame is full.
+    // Map 3: at L = 188,152 a capped slot adds 2,560 to F and an uncapped
+    // one its allowance of 188,400, so F = 7,081,600 exceeds
+    // 256 * (R - E_L) = 7,069,696 by 11,904 with W_L = 24. The step down gives
+    // Q = 188,152 - 496 = 187,656, one round of exactly 734 words for each
+    // uncapped slot, and the frame is full.
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(1, alloc_id, 1, 1, 60000, 0, 1);
     model.strobe(2, OutcomeNormal);
     expect_maps(model, "water fill map 3", expected, no_records);
     expect_value("water fill rounds 3", model.rounds_run(), 1);
-    expect_value("water fill quantum 3", model.quantum(), 187896);
-    expect_value("water fill level 3", model.carried_level(), 187896);
+    expect_value("water fill quantum 3", model.quantum(), 187656);
+    expect_value("water fill level 3", model.carried_level(), 187656);
     expect_value("water fill unfinished 3", model.round_unfinished(), 0);
     model.read_tcont(1023, read_back, found);
-    expect_value("water fill deficit 3", read_back[9], 240);
+    expect_value("water fill deficit 3", read_back[9], 0);
 
-    // Map 4: floor((240 + 187,896) / 256) = 734, so E_L + F = R and the
-    // quantum stays at L. Each uncapped slot keeps 232.
+    // Map 4: F = 2,560,000 + 24 * 187,656 is 5,952 below 256 * (R - E_L),
+    // so the step up gives Q = 187,904, exactly 734 words again. From map 5
+    // on F meets the room and the quantum stays at L.
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(2, alloc_id, 2, 1, 60000, 0, 1);
     model.strobe(3, OutcomeNormal);
     expect_maps(model, "water fill map 4", expected, no_records);
     expect_value("water fill rounds 4", model.rounds_run(), 1);
-    expect_value("water fill quantum 4", model.quantum(), 187896);
-    expect_value("water fill level 4", model.carried_level(), 187896);
+    expect_value("water fill quantum 4", model.quantum(), 187904);
+    expect_value("water fill level 4", model.carried_level(), 187904);
     model.read_tcont(1023, read_back, found);
-    expect_value("water fill deficit 4", read_back[9], 232);
+    expect_value("water fill deficit 4", read_back[9], 0);
+    model.read_tcont(5, read_back, found);
+    expect_value("water fill capped deficit 4", read_back[9], 2560);
+    for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
+      model.status(3, alloc_id, 3, 1, 60000, 0, 1);
+    model.strobe(4, OutcomeNormal);
+    expect_maps(model, "water fill map 5", expected, no_records);
+    expect_value("water fill quantum 5", model.quantum(), 187904);
+    expect_value("water fill level 5", model.carried_level(), 187904);
   endtask
 
   // Maps lost at the deadline and to an early strobe, small configuration
