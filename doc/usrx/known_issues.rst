@@ -34,6 +34,10 @@ are marked there as known and named here.
        architecture), and its overflow assertion is on in every test. No top-level test yet
        reports the FIFO's high-water mark (``entry_high`` in ``olv_rs_buf``) or aims at the bound
        with cut bursts behind a stalled parser.
+   * - The shared FIFO's RAM storage runs in its unit test only
+     - ``olv_usrx_fifo`` moves a FIFO of more than 4,096 bits into the RAM wrapper, but every
+       queue of the block fits in flip-flops at the shipped sizes. The FIFO's unit test runs both
+       storage kinds against a reference queue, at full rate and with a reset in mid-traffic.
    * - Two queue bounds rest on rates outside the unit
      - The per-ONU update queue assumes reports of received bursts at least three cycles apart,
        which every legal burst gives. The token queue assumes that the parser takes a token no
