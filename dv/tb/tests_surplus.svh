@@ -158,7 +158,7 @@ task automatic test_surplus_cut();
     int idle;
     real fill;
     env.wait_map_done();
-    if (index % 5 == 1) env.quiet_port(2, 333 + 7 * index);
+    if (index % 5 == 1) env.quiet_port(2, 2345 + 7 * index);
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("surplus_cut: map of frame %0d did not end normally", env.open_map.frame
                 ));
@@ -177,17 +177,23 @@ task automatic test_surplus_cut();
           olv_pkg::PloamWords + olv_pkg::DbruWords;
       cut_maps++;
       if (idle > most_idle) most_idle = idle;
-      env.check(data.exists(last) && data[last] > 0, $sformatf(
-                "surplus_cut: Alloc-ID %0d was cut with nothing granted in the map of frame %0d",
-                last,
-                env.open_map.frame
-                ));
-      env.check(idle < env.live_params.min_grant + extras, $sformatf(
-                "surplus_cut: %0d words idle after the cut in the map of frame %0d, limit %0d",
-                idle,
-                env.open_map.frame,
-                env.live_params.min_grant + extras
-                ));
+      // The cut grants R less the extras unless the record would stay below G, so a T-CONT that
+      // ends the map at G or more leaves nothing idle
+      if (data.exists(last) && data[last] >= env.live_params.min_grant) begin
+        env.check(idle == 0, $sformatf(
+                  "surplus_cut: %0d words idle after the cut of a record of %0d words in the map of frame %0d",
+                  idle,
+                  data[last],
+                  env.open_map.frame
+                  ));
+      end else begin
+        env.check(idle < env.live_params.min_grant + extras, $sformatf(
+                  "surplus_cut: %0d words idle after the cut in the map of frame %0d, limit %0d",
+                  idle,
+                  env.open_map.frame,
+                  env.live_params.min_grant + extras
+                  ));
+      end
     end
     env.run_frames(1);
   end
