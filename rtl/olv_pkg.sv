@@ -27,6 +27,7 @@ package olv_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned HintSlots = 4;
+  localparam int unsigned SweepTagW = 3;
   localparam int unsigned MaxProfiles = 1 << ProfileW;
 
   // Fixed protocol values
@@ -203,9 +204,13 @@ package olv_pkg;
     logic [ProfileW-1:0] profile;
   } onu_conf_t;
 
+  // The sweep that counted the ONU's burst into the pending extras rides with the list heads. It
+  // is only read while the burst is closed, and the fixed sweep clears what an earlier frame left.
   typedef struct packed {
-    logic [SlotW-1:0] head;
-    logic [SlotW-1:0] fixed_head;
+    logic [SweepTagW-1:0] counted_sweep;
+    logic                 counted_level;
+    logic [SlotW-1:0]     head;
+    logic [SlotW-1:0]     fixed_head;
   } onu_list_t;
 
   typedef enum int unsigned {
