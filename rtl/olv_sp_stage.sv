@@ -12,9 +12,10 @@ module olv_sp_stage
     parameter olv_config_t Config = DefaultConfig
     // verilator lint_on UNUSEDPARAM
 ) (
-    // Clock and reset of the checks only
+    // Clock, reset and slot valid of the checks only
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     valid,
     input  tc_conf_t                 conf,
     input  logic                     eligible,
     input  tc_state_t                state,
@@ -87,9 +88,10 @@ module olv_sp_stage
     known && offer.eligible |-> offer.rem_least != '0 && offer.rem_least <= rem_demand
         && offer.rem_least <= rem_max);
 
+  // The weighted quantum of a slot that is not yet complete may still be on its way
   olv_sp_stage_allowance_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !turn |-> offer.allowance >= state.deficit
+    known && valid && offer.eligible && !turn |-> offer.allowance >= state.deficit
         && offer.allowance >= weighted);
 `endif
 

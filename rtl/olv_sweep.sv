@@ -91,12 +91,14 @@ module olv_sweep
   localparam logic [OnuW-1:0] OnuMask = OnuW'(Config.num_onu - 1);
   localparam logic [WordW-1:0] FrameWords = WordW'(Config.frame_words);
 
-  // Queue depths, the least that keep one slot every two cycles without contention
-  localparam int unsigned JoinDepth = 3;
+  // Queue depths, the least that keep one slot every two cycles without contention, given that a
+  // read may go out in the cycle a slot leaves the join queue
+  localparam int unsigned JoinDepth = 2;
   localparam int unsigned JoinCountW = $clog2(JoinDepth + 1);
 
   // Older slots that can sit between a slot's ONU read and its charge step (the join queue less
-  // one and the charge step), plus the list write still on its way
+  // one and the charge step), plus the ONU write still on its way. The counted flags, written a
+  // stage later, need a history of the same depth.
   localparam int unsigned LinkHistory = JoinDepth + 1;
 
   typedef enum logic {
@@ -107,19 +109,18 @@ module olv_sweep
   // A slot as it lands, after the demand update and the hint check; the record and the hint are
   // spent here, so only their outcome travels on
   typedef struct packed {
-    logic [SlotW-1:0]    slot;
-    tc_conf_t            conf;
-    tc_state_t           state;
-    logic                rec_clear;
-    logic                drop_unprov;
-    logic                drop_not_report;
-    logic                drop_late;
-    logic                hint_valid;
-    logic                hint_match;
-    logic [WordW-1:0]    hint_words;
-    logic                turn;
-    logic                passed;
-    logic [DeficitW-1:0] weighted;
+    logic [SlotW-1:0] slot;
+    tc_conf_t         conf;
+    tc_state_t        state;
+    logic             rec_clear;
+    logic             drop_unprov;
+    logic             drop_not_report;
+    logic             drop_late;
+    logic             hint_valid;
+    logic             hint_match;
+    logic [WordW-1:0] hint_words;
+    logic             turn;
+    logic             passed;
   } landed_t;
 
   typedef struct packed {
@@ -135,15 +136,26 @@ module olv_sweep
   logic                                 assured_start;
   logic                                 start;
   logic                                 first_round;
+  logic          [       SweepTagW-1:0] sweep_tag;
   logic                                 round_finishing;
   logic                                 turn_pending;
   logic          [           SlotW-1:0] finish_slot;
   logic          [        QuantumW-1:0] round_quantum;
-  logic                                 finish_first;
-  logic                                 finish_next;
-  logic                                 land_saturated;
-  logic          [        QuantumW-1:0] land_quantum;
-  logic          [WeightW+QuantumW-1:0] land_product;
+  logic          [        QuantumW-1:0] finish_quantum;
+  logic                                 land_finish;
+  logic                                 weigh_valid;
+  logic          [         WeightW-1:0] weigh_weight;
+  logic          [        QuantumW-1:0] weigh_quantum;
+  logic          [WeightW+QuantumW-1:0] weigh_product;
+  logic                                 product_valid;
+  logic                                 product_over;
+  logic          [        DeficitW-1:0] product_low;
+  logic          [        DeficitW-1:0] weighted;
+  logic          [        DeficitW-1:0] join_weighted;
+  logic          [        DeficitW-1:0] weigh_head;
+  logic                                 weigh_empty;
+  logic                                 weigh_full;
+  logic          [      JoinCountW-1:0] weigh_count;
   logic          [          CountW-1:0] issue_left;
   logic          [           SlotW-1:0] read_slot;
   logic          [           SlotW-1:0] return_slot;
@@ -208,7 +220,6 @@ module olv_sweep
   logic                                 charge_ready;
   logic                                 charge_busy;
   logic                                 round_cut;
-  logic                                 visit_valid;
   logic          [            OnuW-1:0] visit_onu;
   tc_conf_t                             visit_conf;
   tc_state_t                            visit_state;
@@ -216,6 +227,13 @@ module olv_sweep
   logic                                 visit_again;
   logic          [             WordW:0] visit_extras;
   logic          [        DeficitW-1:0] visit_product;
+  logic                                 visit_take;
+  logic                                 visit_leave;
+  logic                                 visit_counted;
+  logic                                 visit_counted_level;
+  logic                                 visit_mark;
+  logic                                 mark_counted;
+  logic                                 mark_counted_level;
   logic                                 sums_busy;
 
   // Write-back
@@ -237,6 +255,20 @@ module olv_sweep
   assign map_tag = pass_ctx.frame + TagW'(1);
   assign stat_index = !pass_ctx.frame[0];
   assign hint_index = map_tag[1:0];
+
+  // Each sweep of a map counts ONUs under its own tag: 0 in the fixed sweep, 1 in the assured
+  // sweep, then one more for every round
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_tag <= '0;
+    end else if (fixed_start) begin
+      sweep_tag <= '0;
+    end else if (assured_start) begin
+      sweep_tag <= SweepTagW'(1);
+    end else if (start) begin
+      sweep_tag <= sweep_tag + SweepTagW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,7 +311,7 @@ module olv_sweep
 
   assign read_want = (sweep_state == SweepRun) && (issue_left != '0) && !stop &&
       ((JoinCountW + 1)'(tc_outstanding) + (JoinCountW + 1)'(join_count) <
-       (JoinCountW + 1)'(JoinDepth));
+       (JoinCountW + 1)'(JoinDepth) + (JoinCountW + 1)'(join_pop));
   assign write_want = wr_valid;
   assign tc_valid = read_want || write_want;
   assign write_fire = tc_gnt && write_want;
@@ -358,31 +390,60 @@ module olv_sweep
 
   // Weighted quantum, which the surplus stage adds to the deficit. The assured sweep weighs the
   // carried level instead, or the level after an unfinished round for the slots that round has
-  // still to visit, all but a slot whose open turn the round will serve alone. The quantum of the
-  // next slot to land is picked a cycle ahead, so that only the multiplier sits on the landing
-  // path.
-  assign finish_first = unfinished && (first_slot == '0) && !turn_open;
-  assign finish_next = (mode == SweepAssured) && unfinished &&
-      (return_slot + SlotW'(1) >= first_slot) &&
-      !(turn_open && (return_slot + SlotW'(1) == first_slot));
+  // still to visit, all but a slot whose open turn the round will serve alone. The multiplier
+  // runs from registers in the cycle after the entry lands and its product is registered, which
+  // keeps it off the landing path and off the queue's input. A slot leaves the join queue no
+  // earlier than its ONU entry returns, two cycles after it landed, so by then its product is
+  // registered or queued beside it.
+  assign land_finish = (mode == SweepAssured) && unfinished && (return_slot >= first_slot) &&
+      !(turn_open && (return_slot == first_slot));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      land_quantum <= '0;
-    end else if (start) begin
+      finish_quantum <= '0;
+      weigh_valid    <= 1'b0;
+      product_valid  <= 1'b0;
+    end else begin
       if (assured_start) begin
-        land_quantum <= finish_first ? level_finish : level;
-      end else begin
-        land_quantum <= quantum;
+        finish_quantum <= level_finish;
       end
-    end else if (tc_land) begin
-      land_quantum <= finish_next ? level_finish : round_quantum;
+      weigh_valid   <= tc_land;
+      product_valid <= weigh_valid && !abandon;
     end
   end
 
-  assign land_saturated = |land_product[WeightW+QuantumW-1:DeficitW];
-  assign land_product = (WeightW + QuantumW)'(tc_rdata.live.weight) *
-      (WeightW + QuantumW)'(land_quantum);
+  always_ff @(posedge clk) begin
+    if (tc_land) begin
+      weigh_weight  <= tc_rdata.live.weight;
+      weigh_quantum <= land_finish ? finish_quantum : round_quantum;
+    end
+    if (weigh_valid) begin
+      product_over <= |weigh_product[WeightW+QuantumW-1:DeficitW];
+      product_low  <= weigh_product[DeficitW-1:0];
+    end
+  end
+
+  assign weigh_product = (WeightW + QuantumW)'(weigh_weight) * (WeightW + QuantumW)'(weigh_quantum);
+  assign weighted = product_over ? '1 : product_low;
+
+  // A product whose slot leaves the join queue as it is registered skips the queue
+  olv_sweep_fifo #(
+      .Depth (JoinDepth),
+      .data_t(logic [DeficitW-1:0])
+  ) u_weigh (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abandon),
+      .push     (product_valid && !(weigh_empty && join_pop)),
+      .push_data(weighted),
+      .pop      (join_pop && !weigh_empty),
+      .head     (weigh_head),
+      .empty    (weigh_empty),
+      .full     (weigh_full),
+      .count    (weigh_count)
+  );
+
+  assign join_weighted = weigh_empty ? weighted : weigh_head;
 
   always_comb begin
     land_in = '0;
@@ -399,8 +460,6 @@ module olv_sweep
     // the pointer its deficit alone.
     land_in.passed = (mode == SweepSurplus) && round_finishing && (return_slot < finish_slot);
     land_in.turn = (mode == SweepSurplus) && turn_pending && (return_slot == finish_slot);
-
-    land_in.weighted = land_saturated ? '1 : land_product[DeficitW-1:0];
 
     if (mode == SweepFixed) begin
       land_in.state           = demand_state;
@@ -533,98 +592,112 @@ module olv_sweep
       .Config     (Config),
       .LinkHistory(LinkHistory)
   ) u_charge (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mode          (mode),
-      .start         (start),
-      .fixed_start   (fixed_start),
-      .abandon       (abandon),
-      .room_init     (room_init),
-      .hint_lane     (hint_index),
-      .first_round   (first_round),
-      .sched         (sched),
-      .overhead      (overhead),
-      .in_valid      (join_valid),
-      .in_ready      (charge_ready),
-      .in_slot       (join_d.tc.slot),
-      .in_onu        (join_d.tc.conf.onu & OnuMask),
-      .in_eligible   (join_d.eligible),
-      .in_conf       (join_d.tc.conf),
-      .in_state      (join_d.tc.state),
-      .in_hint_valid (join_d.tc.hint_valid),
-      .in_hint_match (join_d.tc.hint_match),
-      .in_hint_words (join_d.tc.hint_words),
-      .in_onu_shadow (join_d.onu.shadow),
-      .in_onu_live   (join_d.onu.live),
-      .in_list       (join_d.onu.list),
-      .in_lanes      (join_lanes),
-      .in_events     (join_events),
-      .in_turn       (join_d.tc.turn),
-      .in_passed     (join_d.tc.passed),
-      .in_weighted   (join_d.tc.weighted),
-      .wr_valid      (wr_valid),
-      .wr_done       (write_fire),
-      .wr_slot       (wr_slot),
-      .wr_lanes      (wr_lanes),
-      .wr_state      (wr_state),
-      .link_valid    (link_valid),
-      .link_done     (onu_write_fire),
-      .link_onu      (link_onu),
-      .link_shadow   (link_shadow),
-      .link_live     (link_live),
-      .link_list     (link_list),
-      .ploam_onu     (ploam_onu),
-      .ploam_pending (ploam_pending),
-      .ploam_charge  (ploam_charge),
-      .ploam_fixed   (ploam_fixed),
-      .visit_valid   (visit_valid),
-      .visit_onu     (visit_onu),
-      .visit_conf    (visit_conf),
-      .visit_state   (visit_state),
-      .visit_eligible(visit_eligible),
-      .visit_again   (visit_again),
-      .visit_extras  (visit_extras),
-      .visit_product (visit_product),
-      .open_vec      (open_vec),
-      .fixed_open_vec(fixed_open_vec),
-      .room          (room),
-      .shortfall     (shortfall),
-      .resume_valid  (resume_valid),
-      .resume_slot   (resume_slot),
-      .resume_cut    (resume_cut),
-      .round_stopped (round_stopped),
-      .round_cut     (round_cut),
-      .events        (events),
-      .round_over    (round_over),
-      .busy          (charge_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mode               (mode),
+      .start              (start),
+      .fixed_start        (fixed_start),
+      .abandon            (abandon),
+      .room_init          (room_init),
+      .hint_lane          (hint_index),
+      .first_round        (first_round),
+      .sweep_tag          (sweep_tag),
+      .sched              (sched),
+      .overhead           (overhead),
+      .in_valid           (join_valid),
+      .in_ready           (charge_ready),
+      .in_slot            (join_d.tc.slot),
+      .in_onu             (join_d.tc.conf.onu & OnuMask),
+      .in_eligible        (join_d.eligible),
+      .in_conf            (join_d.tc.conf),
+      .in_state           (join_d.tc.state),
+      .in_hint_valid      (join_d.tc.hint_valid),
+      .in_hint_match      (join_d.tc.hint_match),
+      .in_hint_words      (join_d.tc.hint_words),
+      .in_onu_shadow      (join_d.onu.shadow),
+      .in_onu_live        (join_d.onu.live),
+      .in_list            (join_d.onu.list),
+      .in_lanes           (join_lanes),
+      .in_events          (join_events),
+      .in_turn            (join_d.tc.turn),
+      .in_passed          (join_d.tc.passed),
+      .in_weighted        (join_weighted),
+      .wr_valid           (wr_valid),
+      .wr_done            (write_fire),
+      .wr_slot            (wr_slot),
+      .wr_lanes           (wr_lanes),
+      .wr_state           (wr_state),
+      .link_valid         (link_valid),
+      .link_done          (onu_write_fire),
+      .link_onu           (link_onu),
+      .link_shadow        (link_shadow),
+      .link_live          (link_live),
+      .link_list          (link_list),
+      .ploam_onu          (ploam_onu),
+      .ploam_pending      (ploam_pending),
+      .ploam_charge       (ploam_charge),
+      .ploam_fixed        (ploam_fixed),
+      .visit_take         (visit_take),
+      .visit_leave        (visit_leave),
+      .visit_onu          (visit_onu),
+      .visit_conf         (visit_conf),
+      .visit_state        (visit_state),
+      .visit_eligible     (visit_eligible),
+      .visit_again        (visit_again),
+      .visit_extras       (visit_extras),
+      .visit_product      (visit_product),
+      .visit_counted      (visit_counted),
+      .visit_counted_level(visit_counted_level),
+      .visit_mark         (visit_mark),
+      .mark_counted       (mark_counted),
+      .mark_counted_level (mark_counted_level),
+      .open_vec           (open_vec),
+      .fixed_open_vec     (fixed_open_vec),
+      .room               (room),
+      .shortfall          (shortfall),
+      .resume_valid       (resume_valid),
+      .resume_slot        (resume_slot),
+      .resume_cut         (resume_cut),
+      .round_stopped      (round_stopped),
+      .round_cut          (round_cut),
+      .events             (events),
+      .round_over         (round_over),
+      .busy               (charge_busy)
   );
 
   // Sums for the next round
   olv_sweep_sums #(
-      .Config(Config)
+      .Config      (Config),
+      .CountHistory(LinkHistory)
   ) u_sums (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mode          (mode),
-      .start         (start),
-      .round_cut     (round_cut),
-      .min_grant     (sched.min_grant),
-      .visit_valid   (visit_valid),
-      .visit_onu     (visit_onu),
-      .visit_conf    (visit_conf),
-      .visit_state   (visit_state),
-      .visit_eligible(visit_eligible),
-      .visit_again   (visit_again),
-      .visit_extras  (visit_extras),
-      .visit_product (visit_product),
-      .open_vec      (open_vec),
-      .weight_sum    (weight_sum),
-      .pending_extras(pending_extras),
-      .deficit_sum   (deficit_sum),
-      .level_words   (level_words),
-      .level_weight  (level_weight),
-      .level_extras  (level_extras),
-      .busy          (sums_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mode               (mode),
+      .start              (start),
+      .round_cut          (round_cut),
+      .min_grant          (sched.min_grant),
+      .visit_take         (visit_take),
+      .visit_leave        (visit_leave),
+      .visit_onu          (visit_onu),
+      .visit_conf         (visit_conf),
+      .visit_state        (visit_state),
+      .visit_eligible     (visit_eligible),
+      .visit_again        (visit_again),
+      .visit_extras       (visit_extras),
+      .visit_product      (visit_product),
+      .visit_counted      (visit_counted),
+      .visit_counted_level(visit_counted_level),
+      .visit_mark         (visit_mark),
+      .mark_counted       (mark_counted),
+      .mark_counted_level (mark_counted_level),
+      .open_vec           (open_vec),
+      .weight_sum         (weight_sum),
+      .pending_extras     (pending_extras),
+      .deficit_sum        (deficit_sum),
+      .level_words        (level_words),
+      .level_weight       (level_weight),
+      .level_extras       (level_extras),
+      .busy               (sums_busy)
   );
 
   // The sweep is done once its last write has been granted
@@ -641,6 +714,7 @@ module olv_sweep
   onu_request_t              link_before;
   logic                      ran_before;
   logic                      done_before;
+  logic                      fixed_swept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -651,6 +725,7 @@ module olv_sweep
       link_before   <= '0;
       ran_before    <= 1'b0;
       done_before   <= 1'b0;
+      fixed_swept   <= 1'b0;
     end else begin
       if (start) begin
         slots_written <= '0;
@@ -663,8 +738,22 @@ module olv_sweep
       link_before  <= onu_req;
       ran_before   <= (sweep_state == SweepRun);
       done_before  <= done;
+      if (fixed_start) begin
+        fixed_swept <= 1'b0;
+      end else if (done && mode == SweepFixed) begin
+        fixed_swept <= 1'b1;
+      end
     end
   end
+
+  // The ONU words hold no counted flags from an earlier map only after a whole fixed sweep, and
+  // no two sweeps of a map share a tag
+  olv_sweep_tag_after_fixed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) assured_start |-> fixed_swept);
+
+  olv_sweep_tag_unique_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && !fixed_start && !assured_start |-> sweep_tag != '0 && sweep_tag != '1);
 
   olv_sweep_one_tc_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_fire && write_fire));
@@ -713,6 +802,19 @@ module olv_sweep
   olv_sweep_fetch_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_land |-> !fetch_full || (onu_read_fire && !fetch_empty));
+
+  // The product of every slot in the join queue is queued, registered or being formed, and the
+  // slot at the head has it when it leaves
+  olv_sweep_weigh_pairs_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (JoinCountW + 2)'(weigh_count) + (JoinCountW + 2)'(weigh_valid) +
+      (JoinCountW + 2)'(product_valid) == (JoinCountW + 2)'(join_count));
+
+  olv_sweep_weigh_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_pop |-> !weigh_empty || product_valid);
+
+  olv_sweep_weigh_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) product_valid |-> !weigh_full || join_pop);
 
   olv_sweep_join_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) tc_land |-> !join_full || join_pop);

@@ -6,8 +6,9 @@
 // cycles: the first picks the extras from the burst-open bit and the PLOAMu query and sets the
 // room after them against the offer, the second only chooses the grant, moves the room and links
 // the slot into its ONU's burst list. A write-back stage behind them builds the new state lane and
-// holds it, with the list write, until olv_sweep has both granted, and then hands the slot to the
-// sums of the sweep.
+// holds it, with the ONU write, until olv_sweep has both granted. That stage also shows the slot
+// to the sums of the sweep, which return the counted flags the ONU write leaves for a burst that is
+// still closed.
 
 module olv_sweep_charge
   import olv_pkg::*;
@@ -26,6 +27,7 @@ module olv_sweep_charge
     input logic        [      WordW-1:0]            room_init,
     input logic        [            1:0]            hint_lane,
     input logic                                     first_round,
+    input logic        [  SweepTagW-1:0]            sweep_tag,
     input sched_t                                   sched,
     input logic        [MaxProfiles-1:0][WordW-1:0] overhead,
 
@@ -68,8 +70,9 @@ module olv_sweep_charge
     output logic            ploam_charge,
     output logic            ploam_fixed,
 
-    // Visits handed to the sums
-    output logic                     visit_valid,
+    // Slot in the write-back stage, shown to the sums
+    output logic                     visit_take,
+    output logic                     visit_leave,
     output logic      [    OnuW-1:0] visit_onu,
     output tc_conf_t                 visit_conf,
     output tc_state_t                visit_state,
@@ -77,6 +80,11 @@ module olv_sweep_charge
     output logic                     visit_again,
     output logic      [     WordW:0] visit_extras,
     output logic      [DeficitW-1:0] visit_product,
+    output logic                     visit_counted,
+    output logic                     visit_counted_level,
+    output logic                     visit_mark,
+    input  logic                     mark_counted,
+    input  logic                     mark_counted_level,
 
     // Results
     output logic    [Config.num_onu-1:0] open_vec,
@@ -97,6 +105,7 @@ module olv_sweep_charge
   localparam int unsigned OnuIndexW = (NumOnus > 1) ? $clog2(NumOnus) : 1;
   localparam logic [SlotW-1:0] SlotMask = SlotW'(Config.num_tcont - 1);
   localparam int unsigned ExtrasW = WordW + 1;
+  localparam int unsigned LeftW = ExtrasW + 2;
 
   typedef struct packed {
     logic [SlotW-1:0]    slot;
@@ -106,9 +115,12 @@ module olv_sweep_charge
     onu_conf_t           onu_shadow;
     onu_conf_t           onu_live;
     onu_list_t           list;
+    logic                tag_match;
+    logic                counted_level;
     logic                eligible;
     logic                passed;
     logic                first;
+    logic                open;
     logic [ExtrasW-1:0]  extras_open;
     logic [ExtrasW-1:0]  extras_closed;
     logic [ExtrasW-1:0]  extras_ploam;
@@ -145,6 +157,9 @@ module olv_sweep_charge
     onu_conf_t           onu_shadow;
     onu_conf_t           onu_live;
     onu_list_t           list;
+    logic                mark;
+    logic                counted;
+    logic                counted_level;
     logic [TcLanes-1:0]  lanes;
     logic                again;
     logic [ExtrasW-1:0]  extras;
@@ -183,6 +198,7 @@ module olv_sweep_charge
   logic                            charge_valid;
   sp_fit_t                         surplus_fit;
   logic          [      WordW-1:0] charge_want;
+  logic          [      LeftW-1:0] room_left;
   logic                            fire;
   logic                            fixed_alloc;
   logic                            fixed_shortfall;
@@ -194,6 +210,8 @@ module olv_sweep_charge
   logic          [      WordW-1:0] data;
   logic                            slot_shortfall;
   logic                            link;
+  logic                            clear;
+  logic                            mark;
   tc_state_t                       state_new;
   onu_list_t                       list_new;
   link_entry_t   [LinkHistory-1:0] history;
@@ -204,6 +222,7 @@ module olv_sweep_charge
   logic                            post_valid;
   logic                            post_link;
   logic                            post_free;
+  logic                            post_leave;
 
   function automatic logic [OnuIndexW-1:0] onu_index(input logic [OnuW-1:0] onu);
     return onu[OnuIndexW-1:0];
@@ -256,6 +275,7 @@ module olv_sweep_charge
   ) u_stage (
       .clk        (clk),
       .rst_n      (rst_n),
+      .valid      (in_valid),
       .conf       (in_conf),
       .eligible   (in_eligible),
       .state      (in_state),
@@ -270,19 +290,23 @@ module olv_sweep_charge
   assign burst_words = dbru_words + ExtrasW'(overhead[in_onu_live.profile]);
 
   always_comb begin
-    offer_d            = '0;
-    surplus_d          = '0;
-    offer_d.slot       = in_slot;
-    offer_d.onu        = in_onu;
-    offer_d.conf       = in_conf;
-    offer_d.onu_shadow = in_onu_shadow;
-    offer_d.onu_live   = in_onu_live;
-    offer_d.list       = in_list;
-    offer_d.eligible   = in_eligible;
-    offer_d.passed     = in_passed;
-    offer_d.product    = in_weighted;
-    offer_d.lanes      = in_lanes;
-    offer_d.events     = in_events;
+    offer_d               = '0;
+    surplus_d             = '0;
+    offer_d.slot          = in_slot;
+    offer_d.onu           = in_onu;
+    offer_d.conf          = in_conf;
+    offer_d.onu_shadow    = in_onu_shadow;
+    offer_d.onu_live      = in_onu_live;
+    offer_d.list          = in_list;
+    offer_d.eligible      = in_eligible;
+
+    // Counted flags of this sweep; in the fixed sweep a tag other than 0 is stale
+    offer_d.tag_match     = (in_list.counted_sweep == sweep_tag);
+    offer_d.counted_level = offer_d.tag_match && in_list.counted_level;
+    offer_d.passed        = in_passed;
+    offer_d.product       = in_weighted;
+    offer_d.lanes         = in_lanes;
+    offer_d.events        = in_events;
     case (mode)
       SweepFixed: begin
         offer_d.state   = fixed_state;
@@ -304,6 +328,12 @@ module olv_sweep_charge
       end
     endcase
     offer_d.first = !offer_d.state.alloc;
+
+    // The open bit is looked up as the slot enters the offer register, which keeps the 256-way
+    // select off the room loop. Only the slot that fires in the same cycle can still open the
+    // burst before this one is charged.
+    offer_d.open = open_vec[onu_index(in_onu)] ||
+        (fire && link && (onu_index(offer_q.onu) == onu_index(in_onu)));
 
     // Extras other than the burst's own, which needs the open bit of the charge step
     if (offer_d.first) begin
@@ -371,7 +401,7 @@ module olv_sweep_charge
 
   always_comb begin
     charge_d       = '0;
-    charge_d.open  = open_vec[onu_index(offer_q.onu)];
+    charge_d.open  = offer_q.open;
     charge_d.ploam = offer_q.first && !charge_d.open && ploam_pending;
     if (charge_d.open) begin
       charge_d.extras = offer_q.extras_open;
@@ -382,8 +412,12 @@ module olv_sweep_charge
     end
     charge_d.room.room_ok = (ExtrasW'(room) >= charge_d.extras);
     charge_d.room.avail = charge_d.room.room_ok ? room - charge_d.extras[WordW-1:0] : '0;
-    charge_d.fits = charge_d.room.room_ok && (charge_d.room.avail >= charge_want);
-    charge_d.rest = charge_d.room.avail - charge_want;
+
+    // Whether the candidate fits, and the room it leaves, come from one subtraction of both
+    // extras and candidate, so that no select waits between two carry chains
+    room_left = LeftW'(room) - LeftW'(charge_d.extras) - LeftW'(charge_want);
+    charge_d.fits = !room_left[LeftW-1];
+    charge_d.rest = room_left[WordW-1:0];
     charge_d.fit = surplus_fit;
 
     // Heads still on their way to the SRAM, newest last
@@ -440,6 +474,13 @@ module olv_sweep_charge
   assign fire = charge_valid && post_free;
   assign link = alloc && offer_q.first;
 
+  // A closed burst's ONU word is written too: the fixed sweep clears the counted flags an earlier
+  // frame left, and the later sweeps leave the flags of a slot that may join the sums. Either
+  // write keeps the list heads as they were read, which a closed burst never moved.
+  assign clear = (mode == SweepFixed) && !link && !charge_q.open && !offer_q.tag_match;
+  assign mark = (mode != SweepFixed) && !link && !charge_q.open && offer_q.eligible &&
+      (offer_q.conf.weight != '0);
+
   always_comb begin
     list_new      = charge_q.list;
     list_new.head = offer_q.slot;
@@ -449,24 +490,33 @@ module olv_sweep_charge
   end
 
   always_comb begin
-    post_d            = '0;
-    post_d.slot       = offer_q.slot;
-    post_d.onu        = offer_q.onu;
-    post_d.conf       = offer_q.conf;
-    post_d.state      = offer_q.state;
-    post_d.eligible   = offer_q.eligible;
-    post_d.alloc      = alloc;
-    post_d.data       = data;
-    post_d.link       = link;
-    post_d.onu_shadow = offer_q.onu_shadow;
-    post_d.onu_live   = offer_q.onu_live;
-    post_d.list       = list_new;
-    post_d.lanes      = offer_q.lanes | (TcLanes'(1) << LaneState);
-    post_d.again      = surplus_grant.again;
-    post_d.extras     = charge_q.extras;
-    post_d.product    = offer_q.product;
+    post_d               = '0;
+    post_d.slot          = offer_q.slot;
+    post_d.onu           = offer_q.onu;
+    post_d.conf          = offer_q.conf;
+    post_d.state         = offer_q.state;
+    post_d.eligible      = offer_q.eligible;
+    post_d.alloc         = alloc;
+    post_d.data          = data;
+    post_d.link          = link;
+    post_d.onu_shadow    = offer_q.onu_shadow;
+    post_d.onu_live      = offer_q.onu_live;
+    post_d.list          = link ? list_new : charge_q.list;
+    post_d.mark          = mark;
+    post_d.counted       = offer_q.tag_match;
+    post_d.counted_level = offer_q.counted_level;
+    post_d.lanes         = offer_q.lanes | (TcLanes'(1) << LaneState);
+    post_d.again         = surplus_grant.again;
+    post_d.extras        = charge_q.extras;
+    post_d.product       = offer_q.product;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
+    end
+
+    // The grant is added here rather than behind the register, because the sums and the counted
+    // flags work out the slot's remainders from it in the write-back stage
+    if (alloc) begin
+      post_d.state.grant = sat_word(32'(offer_q.state.grant) + 32'(data));
     end
 
     // A slot passed over keeps its deficit and still counts towards the next weight sum
@@ -477,6 +527,10 @@ module olv_sweep_charge
 
     // The first T-CONT of a burst points at itself to mark the tail
     post_d.next = charge_q.open ? charge_q.list.head : offer_q.slot;
+
+    // A burst that opens drops its flags, which mean nothing once it is open
+    post_d.list.counted_sweep = '0;
+    post_d.list.counted_level = 1'b0;
   end
 
   // Charge step, write-back: the state add sits one cycle behind the room so that it stays off
@@ -490,7 +544,7 @@ module olv_sweep_charge
       post_link  <= 1'b0;
     end else if (fire) begin
       post_valid <= 1'b1;
-      post_link  <= link;
+      post_link  <= link || clear || mark;
     end else begin
       if (wr_done) post_valid <= 1'b0;
       if (link_done) post_link <= 1'b0;
@@ -506,7 +560,6 @@ module olv_sweep_charge
   always_comb begin
     state_new = post_q.state;
     if (post_q.alloc) begin
-      state_new.grant = sat_word(32'(post_q.state.grant) + 32'(post_q.data));
       state_new.alloc = 1'b1;
       state_new.poll_age = '0;
       if (mode == SweepFixed) begin
@@ -527,13 +580,23 @@ module olv_sweep_charge
   assign link_onu = post_q.onu;
   assign link_shadow = post_q.onu_shadow;
   assign link_live = post_q.onu_live;
-  assign link_list = post_q.list;
+
+  always_comb begin
+    link_list = post_q.list;
+    if (post_q.mark) begin
+      link_list.counted_sweep = mark_counted ? sweep_tag : '0;
+      link_list.counted_level = mark_counted_level;
+    end
+  end
 
   assign ploam_charge = fire && link && charge_q.ploam;
   assign ploam_fixed = (mode == SweepFixed);
 
   // A written slot goes on to the sums of the assured sweep and the rounds
-  assign visit_valid = wr_done && !abandon && (mode != SweepFixed);
+  assign post_leave = (post_valid || post_link) && (!post_valid || wr_done) &&
+      (!post_link || link_done);
+  assign visit_take = wr_done && !abandon && (mode != SweepFixed);
+  assign visit_leave = post_leave && !abandon;
   assign visit_onu = post_q.onu;
   assign visit_conf = post_q.conf;
   assign visit_state = state_new;
@@ -541,6 +604,9 @@ module olv_sweep_charge
   assign visit_again = post_q.again;
   assign visit_extras = post_q.extras;
   assign visit_product = post_q.product;
+  assign visit_counted = post_q.counted;
+  assign visit_counted_level = post_q.counted_level;
+  assign visit_mark = post_q.mark;
 
   // Room, burst bits and shortfall. Every allocation that does not fit whole takes the room to 0.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -717,6 +783,22 @@ module olv_sweep_charge
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && link && charge_q.open |-> linked[charge_q.list.head] &&
       charge_q.list.head != offer_q.slot && charge_q.list.head == onu_last_link);
+
+  // Flag writes leave the heads alone and find the burst still closed
+  olv_sweep_charge_flags_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid && (post_q.mark || !post_q.link) |-> !open_vec[onu_index(
+      post_q.onu
+  )]);
+
+  olv_sweep_charge_flag_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && (clear || mark) |-> !link && post_d.list.head == charge_q.list.head
+          && post_d.list.fixed_head == charge_q.list.fixed_head);
+
+  olv_sweep_charge_clear_fixed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> !(clear && mark) && (!clear || mode == SweepFixed) && (!mark || mode != SweepFixed));
 
   olv_sweep_charge_tail_self_a :
   assert property (@(posedge clk) disable iff (!rst_n)
