@@ -14,7 +14,8 @@ package olv_pkg;
   localparam int unsigned DeficitW = 24;
   localparam int unsigned QuantumW = 24;
   localparam int unsigned DeficitSumW = DeficitW + SlotW;
-  localparam int unsigned LevelWordsW = WordW + SlotW;
+  // The words at the carried level are summed in 1/256 of a word as well
+  localparam int unsigned LevelWordsW = WordW + SlotW + FracW;
   localparam int unsigned FrameW = 16;
   localparam int unsigned TagW = 8;
   localparam int unsigned ProfileW = 2;
@@ -306,6 +307,7 @@ package olv_pkg;
   typedef struct packed {
     logic                eligible;
     logic                probe;
+    logic                keep;
     logic [DeficitW-1:0] allowance;
     logic [WordW-1:0]    rem_least;
     logic [WordW-1:0]    need;
