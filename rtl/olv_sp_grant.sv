@@ -4,7 +4,8 @@
 // allowance, tests the minimum grant on the T-CONT's record and checks whether a cut to the room
 // left after the extras would still pass it. The grant half, in the second cycle, picks the
 // outcome (held below the minimum grant, granted whole, or cut to what fits) and the deficit that
-// stays. The deficit is not on the room loop.
+// stays. A grant that takes the whole remainder on a record still below the minimum grant keeps
+// what is left of the allowance, up to the grant once more. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -40,6 +41,8 @@ module olv_sp_grant
   logic [   WordW-1:0] cut_words;
   logic [   WordW-1:0] taken;
   logic [DeficitW-1:0] left;
+  logic [DeficitW-1:0] whole_cap;
+  logic [DeficitW-1:0] whole_left;
 
   // Candidate and minimum-grant test; a candidate equal to the lesser remainder takes the whole
   // remaining demand or maximum
@@ -62,6 +65,8 @@ module olv_sp_grant
   assign cut_words = fit_q.cut_ok ? room_q.avail : '0;
   assign taken = fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
+  assign whole_cap = {fit_q.want, FracShift'(0)};
+  assign whole_left = (fit_q.want >= offer.need) ? '0 : ((left < whole_cap) ? left : whole_cap);
 
   always_comb begin
     grant = '0;
@@ -77,7 +82,7 @@ module olv_sp_grant
       end else if (fits_q) begin
         grant.alloc = 1'b1;
         grant.data = fit_q.want;
-        grant.deficit = fit_q.exhausted ? '0 : left;
+        grant.deficit = fit_q.exhausted ? whole_left : left;
         grant.again = !fit_q.exhausted;
       end else begin
         grant.cut = 1'b1;
@@ -86,6 +91,8 @@ module olv_sp_grant
         grant.deficit = left;
         grant.again = 1'b1;
       end
+    end else if (offer.keep) begin
+      grant.deficit = deficit;
     end
   end
 
@@ -134,13 +141,24 @@ module olv_sp_grant
 
   olv_sp_grant_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !grant.held |-> grant.deficit ==
-        (grant.data == offer.rem_least ? '0
-            : offer.allowance - {grant.data, FracShift'(0)}));
+    known && offer.eligible && !grant.held && grant.data != offer.rem_least |->
+        grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
+
+  // A whole remainder clears the deficit on a record that reaches G, and otherwise keeps at most
+  // one more such grant
+  olv_sp_grant_whole_deficit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
+        (grant.data >= offer.need ? grant.deficit == '0
+            : grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
+              && grant.deficit <= {grant.data, FracShift'(0)}));
 
   olv_sp_grant_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && !offer.eligible && !offer.probe |-> grant == '0);
+    known && !offer.eligible && !offer.probe |->
+        grant == (offer.keep ? sp_grant_t
+'{deficit: deficit, default: '0}
+  : '0));
 `endif
 
 endmodule

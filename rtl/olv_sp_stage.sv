@@ -2,7 +2,8 @@
 //
 // A slot is either offered a probe (first fresh round, idle monitor-sourced T-CONT with a maximum
 // above 0 whose poll age is due) or, when it is open for surplus, its allowance: the deficit plus
-// the weighted quantum, both in 1/256 of a word. The sweep engine multiplies weight and quantum as
+// the weighted quantum, both in 1/256 of a word. An eligible slot of some weight that its demand or
+// maximum has stopped keeps its deficit. The sweep engine multiplies weight and quantum as
 // the entry lands, so that the multiplier and this add sit in different cycles.
 
 module olv_sp_stage
@@ -32,6 +33,7 @@ module olv_sp_stage
 
   logic             probe;
   logic             drr;
+  logic             keep;
   logic             demand_left;
   logic             max_left;
   logic [WordW-1:0] rem_demand;
@@ -43,6 +45,7 @@ module olv_sp_stage
   assign probe = first_round && eligible && conf.src == SrcMonitor && state.demand == '0 &&
       conf.max_words != '0 && !state.alloc && state.poll_age >= sched.poll_interval;
   assign drr = eligible && surplus_eligible(conf, state) && !probe;
+  assign keep = eligible && (conf.weight != '0) && !drr && !probe;
 
   // Remaining demand and maximum
   assign demand_left = state.demand > state.grant;
@@ -58,6 +61,7 @@ module olv_sp_stage
     offer = '0;
     offer.eligible = drr;
     offer.probe = probe;
+    offer.keep = keep;
     if (drr) begin
       offer.allowance = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
       offer.rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
@@ -76,7 +80,9 @@ module olv_sp_stage
   assign known = !$isunknown({offer.eligible, offer.probe});
 
   olv_sp_stage_exclusive_a :
-  assert property (@(posedge clk) disable iff (!rst_n) known |-> !(offer.eligible && offer.probe));
+  assert property (@(posedge clk) disable iff (!rst_n) known |-> $onehot0(
+      {offer.eligible, offer.probe, offer.keep}
+  ));
 
   olv_sp_stage_probe_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -71,7 +71,7 @@ module olv_sweep_sums
     logic                joins;
     logic                pass;
     logic                below;
-    logic [WordW-1:0]    words;
+    logic [DeficitW-1:0] level_amount;
     logic [WeightW-1:0]  weight;
     logic [DeficitW-1:0] deficit;
     logic [ExtrasW-1:0]  extras;
@@ -154,7 +154,7 @@ module olv_sweep_sums
     tested_d.assured = (mode == SweepAssured);
     tested_d.joins = tested_d.assured ? (visit_eligible && visit_conf.weight != '0 &&
                                          rem_least != '0) : visit_again;
-    tested_d.words = take_all ? rem_least : whole_words;
+    tested_d.level_amount = take_all ? {rem_least, FracW'(0)} : allow_sum[DeficitW-1:0];
     tested_d.pass = take_all ? (rem_least != '0) : (whole_words != '0 && whole_words >= need);
     tested_d.below = !take_all;
     tested_d.weight = visit_conf.weight;
@@ -223,7 +223,7 @@ module olv_sweep_sums
       if (tested_q.assured) begin
         deficit_total <= deficit_total + DeficitSumW'(tested_q.deficit);
         if (tested_q.pass) begin
-          level_total <= level_total + LevelWordsW'(tested_q.words);
+          level_total <= level_total + LevelWordsW'(tested_q.level_amount);
         end
         if (tested_q.below) begin
           level_weight_total <= level_weight_total + WeightSumW'(tested_q.weight);
@@ -355,17 +355,17 @@ module olv_sweep_sums
   ) |-> deficit_total == '0 && level_total == '0 && level_weight_total == '0 &&
       level_extras_total == '0);
 
-  // The candidate passes whole or at the minimum grant on the record, and W_L takes only the
-  // slots that level L leaves short
+  // The candidate passes whole or at the minimum grant on the record, F takes at most the whole
+  // remainder, and W_L takes only the slots that level L leaves short
   olv_sweep_sums_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_take && tested_d.pass |-> tested_d.words <= rem_least
-          && (tested_d.words == rem_least || 32'(visit_state.grant) + 32'(tested_d.words)
-              >= 32'(min_grant)));
+      visit_take && tested_d.pass |-> tested_d.level_amount <= {rem_least, FracW'(0)}
+          && (take_all || 32'(visit_state.grant) + 32'(whole_words) >= 32'(min_grant)));
 
   olv_sweep_sums_short_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_take && tested_d.below |-> tested_d.words < rem_least);
+      visit_take && tested_d.below |-> whole_words < rem_least
+          && tested_d.level_amount < {rem_least, FracW'(0)});
 
   // A slot that joins E leaves its ONU counted, and E_L only within E
   olv_sweep_sums_mark_a :
