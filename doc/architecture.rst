@@ -115,14 +115,15 @@ COMMIT. So no requester ever reads a value that another requester is about to ov
 arbiter needs no slot interlock. The assertions in ``olv_mem`` check this.
 
 The ONU SRAM holds one 32-bit word per ONU in a single macro column: the shadow and live ONU
-configuration and the per-map list heads. Keeping the six configuration bits in flip-flops would
-have cost about 5,000 cells for two 768-bit arrays. Because the word has one write enable, every
-writer rewrites the fields it does not own with the values it read: the sweeps write the list
-heads, the commit sweep the live copy, and ONU_SET the shadow copy. ONU_SET therefore waits until
-the sweeps of the pass have ended, so that no sweep holds a stale copy of the word. Whether an
-ONU's burst is open in the map being built is a flip-flop vector, cleared at the start of every
-fixed sweep, and a second vector remembers which bursts opened in the fixed sweep. A list head is
-only read while its open bit is set, so no stale head survives from an earlier frame.
+configuration, the per-map list heads and the sweep engine's counted flags (see
+`Sums for the next round`_). Keeping the six configuration bits in flip-flops would have cost about
+5,000 cells for two 768-bit arrays. Because the word has one write enable, every writer rewrites
+the fields it does not own with the values it read: the sweeps write the list heads, the commit
+sweep the live copy, and ONU_SET the shadow copy. ONU_SET therefore waits until the sweeps of the
+pass have ended, so that no sweep holds a stale copy of the word. Whether an ONU's burst is open in
+the map being built is a flip-flop vector, cleared at the start of every fixed sweep, and a second
+vector remembers which bursts opened in the fixed sweep. A list head is only read while its open
+bit is set, so no stale head survives from an earlier frame.
 
 Arbitration priority on the T-CONT SRAM is intake, hints, phase engine, commands. Intake and
 hints are single blind writes, so they never wait for more than a cycle and need no large
@@ -149,32 +150,43 @@ ONU in a map points at itself to mark the tail.
 The charging step takes two cycles per slot, which the SRAM port allows anyway. In the first we
 pick the extras from the open bit, subtract them from the room, and set what is left against the
 slot's candidate: whether it fits, the room that would be left, and for a surplus slot whether a
-cut to the room would still pass the minimum grant. The second cycle only chooses among these, so
-the room loop holds a multiplexer and no carry chain. The room after an allocation is either the
-precomputed rest or 0, because an allocation that does not fit whole (an assured grant cut to the
-room, or a surplus cut) always takes all that is left.
+cut to the room would still pass the minimum grant. Whether the candidate fits and the room it
+leaves come from one subtraction of extras and candidate together, so no select waits between two
+carry chains. The open bit is looked up as the slot enters the offer register, a cycle ahead, with
+a bypass for the slot that opens the same burst in that cycle, which keeps the 256-way select off
+the room loop. The second cycle only chooses among these, so the room loop holds a multiplexer and
+no carry chain. The room after an allocation is either the precomputed rest or 0, because an
+allocation that does not fit whole (an assured grant cut to the room, or a surplus cut) always
+takes all that is left.
 
-For a surplus slot the weight is multiplied by the quantum as its T-CONT entry lands, and the
-24-bit product travels with the slot, so the multiplier and the deficit add sit in different
-cycles. The candidate is the whole-word part of the allowance, capped by the lesser of the
-remaining demand and maximum. It passes the minimum-grant test when it is above 0 and either
-takes that whole remainder or brings the record to G. We compare it with the words the record
-still lacks (G less the data words so far), so no adder sits behind the candidate. A slot whose
-candidate fails is held: nothing is granted and the allowance stays in the deficit. For example,
-with G = 16, a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.86
-words), is held for two rounds and granted 17 words in the third, keeping a deficit of 148.
+For a surplus slot the weight is multiplied by the quantum in the cycle after its T-CONT entry
+lands, from registers, and the 24-bit product is registered and queued beside the join queue. A
+slot cannot leave the join queue before its ONU entry is back, two cycles after it landed, so its
+product is always ready, and the multiplier and the deficit add sit in different cycles. The join
+queue holds two slots. A T-CONT read may go out in the cycle a slot leaves it, which keeps one slot
+every two cycles. The candidate is the whole-word part of the allowance, capped by the lesser of
+the remaining demand and maximum. It passes the minimum-grant test when it is above 0 and either
+takes that whole remainder or brings the record to G. We compare it with the words the record still
+lacks (G less the data words so far), so no adder sits behind the candidate. A slot whose candidate
+fails is held: nothing is granted and the allowance stays in the deficit. For example, with G = 16,
+a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.86 words), is held
+for two rounds and granted 17 words in the third, keeping a deficit of 148. A grant that takes the
+whole remaining demand or maximum clears the deficit when the record reaches G, and otherwise keeps
+the lesser of what is left of the allowance and the grant itself in 1/256 of a word. A slot of some
+weight that its demand or maximum has stopped keeps its deficit.
 
 Sums for the next round
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``olv_sweep_sums`` sees every slot once its state write has been granted. In its first stage it
-works out whether the slot stays open for surplus and its candidate at the next quantum, from the
-allowance of the deficit as written plus the weighted quantum the slot carried. In the assured
-sweep that quantum is the carried level L, or level_finish for a slot that an unfinished round
-has still to visit (except the slot whose open turn that round will serve with its deficit alone),
-and the candidate is c_L. The sweep engine settles which of the two applies one slot ahead, while
-the previous entry lands. After a round the quantum is the one just used. The second stage adds
-the slot to the sums.
+``olv_sweep_sums`` sees every slot of the assured sweep and the rounds while the slot waits in
+the write-back stage. It works out whether the slot stays open for surplus and its candidate at
+the next quantum, from the allowance of the deficit as written plus the weighted quantum the slot
+carried. The grant is added to the record before the write-back register, so this path starts
+from registers. In the assured sweep that quantum is the carried level L, or level_finish for a
+slot that an unfinished round has still to visit (except the slot whose open turn that round will
+serve with its deficit alone), and the candidate is c_L. After a round the quantum is the one just
+used. The result is registered when the state write is granted, and the next cycle adds the slot
+to the sums.
 
 .. list-table::
    :header-rows: 1
@@ -193,7 +205,8 @@ the slot to the sums.
      - every open slot
      - assured
    * - F, words at level L
-     - open slots whose c_L passes, adding c_L
+     - open slots whose c_L passes, adding the allowance A_L, or 256 times the remainder when c_L
+       takes it whole (in 1/256 of a word)
      - assured
    * - W_L, weight left short at L
      - open slots with c_L below both remainders
@@ -204,9 +217,46 @@ the slot to the sums.
 
 A slot that already has an allocation owes no extras. For the others E and E_L take a DBRu word
 for a report-sourced T-CONT and, while the ONU's burst is not open, its overhead and PLOAMu words
-once per ONU. A flag vector per sum, cleared at every sweep start, marks the ONUs counted. The
-sums that a sweep does not gather stay at 0, and all of them hold from the end of the sweep until
-the next one starts.
+once per ONU. The sums that a sweep does not gather stay at 0, and all of them hold from the end
+of the sweep until the next one starts.
+
+Counted flags
+~~~~~~~~~~~~~
+
+Which ONUs E and E_L have already counted in this sweep is kept in the ONU word rather than in two
+256-bit flip-flop vectors with their decoders and 256-way read selects. The word has room beside
+the list heads, and the flags only matter while the ONU's burst is closed, when the list heads mean
+nothing. Every sweep of a map has its own tag: 0 for the fixed sweep, 1 for the assured sweep and
+one more for each round, at most five in all. A 3-bit ``counted_sweep`` equal to the running tag
+says that E has counted the ONU in this sweep, and ``counted_level`` that E_L has too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot at the write-back stage
+     - ONU write
+   * - links the T-CONT (the burst opens or grows)
+     - list heads, flags 0
+   * - fixed sweep, burst closed, tag other than 0 read
+     - list heads as read, flags 0
+   * - assured sweep or round, burst closed, slot eligible with a weight
+     - list heads as read, the flags with this slot counted
+   * - any other
+     - none
+
+So every slot writes its ONU word at most once, and the ONU port keeps to one read and one write
+per slot. The fixed sweep visits every ONU that the later sweeps of the map visit, because the
+live lane does not change within a map, so after it no closed burst holds a tag from an earlier
+map. A tag of this sweep can only have come from a slot of this sweep that counted the ONU.
+
+A slot's ONU read goes out when its T-CONT entry lands, and older slots still in flight can write
+the same ONU after that read. At most three can: the join queue less one, the charge step and the
+write-back stage. A history of the last three flag writes (ONU and flags) is therefore set against
+the flags read, just as the list heads are bypassed to the charge step. A flag write finds the
+burst closed, and the list heads it writes back are the ones that were read, because only a link
+moves them and a link opens the burst. The assertions in ``olv_sweep_sums`` keep the two flip-flop
+vectors as a check and compare the extras they give with the ones from the ONU words at every
+counted slot.
 
 Surplus rounds
 --------------
