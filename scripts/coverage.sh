@@ -2,6 +2,13 @@
 # Coverage regression under Verilator: line and branch coverage of rtl/, less the exclusions
 #
 #   coverage.sh [--build DIR] [--jobs N] [--list FILE] [--exclusions FILE] [--target PERCENT]
+#               [--sources FILE] [--opt LEVEL] [--cover-all] [--plan FILE]
+#
+# --sources measures the rtl/ files of a file list (macro models left out) instead of rtl/*.sv.
+# --opt compiles the testbenches' per-cycle code at that C++ optimization level. --cover-all fails
+# the run when a cover point or covergroup bin of the testbenches was never hit, or when there are
+# none. --plan fails it when a coverpoint that the test plan names (``cg_name.point``) has no bins
+# in the data.
 
 set -u
 
@@ -10,6 +17,10 @@ jobs=$(nproc)
 list=dv/regress.list
 exclusions=dv/coverage/exclusions
 target=90
+sources=
+opt=
+cover_all=0
+plan=
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -18,6 +29,10 @@ while [ $# -gt 0 ]; do
     --list) list=$2; shift 2 ;;
     --exclusions) exclusions=$2; shift 2 ;;
     --target) target=$2; shift 2 ;;
+    --sources) sources=$2; shift 2 ;;
+    --opt) opt=$2; shift 2 ;;
+    --cover-all) cover_all=1; shift ;;
+    --plan) plan=$2; shift 2 ;;
     *) echo "coverage: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -28,7 +43,7 @@ for tool in verilator verilator_coverage awk timeout; do
     exit 1
   fi
 done
-for file in "$list" "$exclusions"; do
+for file in "$list" "$exclusions" ${sources:+"$sources"} ${plan:+"$plan"}; do
   [ -f "$file" ] || { echo "coverage: no file $file" >&2; exit 1; }
 done
 
@@ -53,6 +68,7 @@ fi
 flist_of() {
   case "$1" in
     sr | co | sr_small | co_small) echo "dv/tb/tb_$1.f" ;;
+    usrx) echo "dv/usrx/tb/tb.f" ;;
     unit:*) echo "${1#unit:}" ;;
   esac
 }
@@ -77,7 +93,7 @@ kind_of() {
 rank_of() {
   local flist
   case "$1" in
-    sr | co) echo 0 ;;
+    sr | co | usrx) echo 0 ;;
     *)
       flist=$(flist_of "$1")
       if [ -n "$flist" ] && [ -f "$flist" ]; then
@@ -140,6 +156,10 @@ build_one() {
       -f "$build/$label.f" >> "$log" 2>&1; then
     objects=$(initial_objects "$obj" | tr '\n' ' ')
     : > "$obj/initial.mk"
+    # Code that runs once (OPT_SLOW) keeps the simulator's default of no optimization
+    if [ -n "$opt" ]; then
+      printf 'OPT_FAST = %s\nOPT_GLOBAL = %s\n' "$opt" "$opt" >> "$obj/initial.mk"
+    fi
     if [ -n "$objects" ]; then
       {
         echo "$objects: OPT_FAST = -O0"
@@ -386,6 +406,11 @@ NR == 1 && /^# SystemC::Coverage-3$/ { next }
     id = group SUBSEP key["f"] SUBSEP key["l"] SUBSEP key["n"] SUBSEP key["h"] SUBSEP key["o"]
     if (!(id in user_count) || hits > user_count[id]) user_count[id] = hits
     user_name[id] = ("bin" in key) ? key["h"] : key["f"] ":" key["l"]
+    if ("bin" in key) {
+      point = key["h"]
+      sub(/\.[^.]*$/, "", point)
+      data_point[point] = 1
+    }
     next
   }
   if (!(file in wanted)) next
@@ -465,7 +490,8 @@ END {
     print "assignments, instances and package functions carry no line points."
   }
   print ""
-  print "functional coverage, not part of the target:"
+  if (cover_all) print "functional coverage, every bin and cover point to be hit:"
+  else print "functional coverage, not part of the target:"
   fflush()
   for (group in groups) {
     printf "  %-24s %4d of %4d hit\n", group, groups_hit[group], groups[group] | "sort"
@@ -474,7 +500,10 @@ END {
   close("sort")
   if (!functional) print "  no cover points or covergroups"
   fflush()
-  for (name in missed) print "  missed " name | "sort"
+  for (name in missed) {
+    print "  missed " name | "sort"
+    missed_count++
+  }
   close("sort")
   print ""
   print "excluded:"
@@ -485,6 +514,14 @@ END {
   print ""
 
   if (total_lines == 0 || total_branches == 0) fail("no line or branch data for rtl/")
+  if (cover_all && !functional) fail("no cover points or covergroup bins in the data")
+  if (cover_all && missed_count) fail(missed_count " bins or cover points never hit")
+  planned = split(plan_points, plan_list, "\n")
+  for (i = 1; i <= planned; i++) {
+    if (plan_list[i] != "" && !(plan_list[i] in data_point)) {
+      fail("coverpoint of the test plan without bins in the data: " plan_list[i])
+    }
+  }
   line_percent = total_lines ? 100 * total_lines_hit / total_lines : 0
   branch_percent = total_branches ? 100 * total_branches_hit / total_branches : 0
   verdict = failed || broken || line_percent < target || branch_percent < target ? "FAIL" : "PASS"
@@ -505,10 +542,27 @@ if ! verilator_coverage --write "$build/merged.dat" "${data[@]}" \
   exit 1
 fi
 
-files=$(ls rtl/*.sv)
+# Sources measured: the rtl/ files of the block's list, macro models left out, or all of rtl/*.sv
+if [ -n "$sources" ]; then
+  if ! files=$(awk -f scripts/flist.awk "$sources" | grep '^rtl/.*\.sv$' | grep -v '^rtl/macros/'); then
+    echo "coverage: no sources in $sources" >&2
+    exit 1
+  fi
+else
+  files=$(ls rtl/*.sv)
+fi
+# Coverpoints that the test plan names
+plan_points=
+if [ -n "$plan" ]; then
+  plan_points=$(grep -o '``cg_[a-z0-9_]*\.[a-z0-9_]*``' "$plan" | tr -d '`' | sort -u)
+  if [ -z "$plan_points" ]; then
+    echo "coverage: no coverpoints named in $plan" >&2
+    exit 1
+  fi
+fi
 echo "tests: $tally" > "$build/summary.txt"
 if ! awk -v target="$target" -v broken="$failed" -v exclusions="$exclusions" -v files="$files" \
-  "$summary" "$build/merged.dat" >> "$build/summary.txt"; then
+  -v cover_all="$cover_all" -v plan_points="$plan_points" "$summary" "$build/merged.dat" >> "$build/summary.txt"; then
   cat "$build/summary.txt"
   echo "coverage: summary failed" >&2
   exit 1
