@@ -96,14 +96,21 @@ header-check:
 
 .PHONY: coverage formal
 
-# Coverage and proofs exist for the allocator only so far
-coverage: block-list
-	@test $(BLOCK) = dba || { echo "coverage: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
-	@scripts/coverage.sh --build $(BUILD)/coverage --jobs $(JOBS) --list $(BLOCK_LIST)
+# The receiver's runs have folders of their own, so both blocks can run side by side. Its
+# testbenches build at -O1, which takes seconds where the default took minutes.
+COVERAGE_dba  := --build $(BUILD)/coverage
+COVERAGE_usrx := --build $(BUILD)/coverage_usrx --sources rtl/usrx/olv_usrx.f \
+  --exclusions dv/usrx/coverage/exclusions --opt -O1 --cover-all --plan doc/usrx/test_plan.rst
+FORMAL_dba    := --build $(BUILD)/formal
+FORMAL_usrx   := --build $(BUILD)/formal_usrx --root dv/usrx/formal
 
+coverage: block-list
+	@scripts/coverage.sh $(COVERAGE_$(BLOCK)) --jobs $(JOBS) --list $(BLOCK_LIST)
+
+# A receiver proof has ten minutes, twice what each took on one idle core
 formal:
-	@test $(BLOCK) = dba || { echo "formal: not set up for BLOCK=$(BLOCK)" >&2; exit 1; }
-	@dv/formal/run.sh --build $(BUILD)/formal --jobs $(JOBS)
+	@$(if $(filter usrx,$(BLOCK)),FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-600}) \
+	  dv/formal/run.sh $(FORMAL_$(BLOCK)) --jobs $(JOBS)
 
 .PHONY: mutants
 
