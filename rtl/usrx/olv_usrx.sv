@@ -379,12 +379,25 @@ module olv_usrx
 
   // Assertions
 `ifndef SYNTHESIS
+  // Reset-state checks wait for the first clock edge in reset. A run started from random register
+  // contents with rst_n already low sees no falling edge, so the flops take their reset values
+  // only at that edge.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // pl_valid in reset is checked where it is driven, by the parser's own reset-state assertion
   olv_usrx_no_desc_in_reset_a :
-  assert property (@(posedge clk) !rst_sync_n |-> !desc_ready);
+  assert property (@(posedge clk) reset_seen && !rst_sync_n |-> !desc_ready);
 
   olv_usrx_no_apb_in_reset_a :
-  assert property (@(posedge clk) !rst_sync_n |-> !pready);
+  assert property (@(posedge clk) reset_seen && !rst_sync_n |-> !pready);
 
   olv_usrx_ploam_stable_a :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
