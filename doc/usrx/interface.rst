@@ -408,9 +408,12 @@ Address    Name           Type Content
 Interrupts
 ~~~~~~~~~~
 
-A cause is set in IRQ_STATUS in the cycle after its event, whatever the mask. ``irq`` is high
-while IRQ_STATUS AND IRQ_MASK is not zero. When a write clears a cause in the cycle that it is
-set again, the cause stays set.
+A cause is set in IRQ_STATUS in the cycle after its event, whatever the mask. The event of a
+cause that comes with a report, a record or a PLOAMu message is its output transfer. An
+undescribed event has no output, and it is decided in the burst unit's matching stage: a
+``phy_start`` or ``phy_lost`` in cycle t that is undescribed sets bit 3 in cycle t + 3. ``irq`` is
+high while IRQ_STATUS AND IRQ_MASK is not zero. When a write clears a cause in the cycle that it
+is set again, the cause stays set.
 
 === =====================================================================
 Bit Cause
@@ -430,7 +433,10 @@ Global counters
 
 Every counter is 32 bits wide, saturates at 2^32 - 1 and is cleared by reset and by CTRL bit 1.
 A counter counts events in the cycles after its output transfer (report, record or frame beat),
-so a read sees every event at least four cycles older than its access phase.
+so a read sees every event at least four cycles older than its access phase. UNDESCRIBED and
+EXCESS_WORDS count events at the input, which pass the burst unit's matching stage first, so a
+read sees every undescribed event and excess word at least five cycles older than its access
+phase.
 
 == ===================== ========================================================================
 i  Name                  Counts
