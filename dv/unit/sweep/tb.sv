@@ -1706,7 +1706,9 @@ module tb;
         end
       end
       "sweep_tight": begin
-        // Little room: refused and cut grants, rounds that end early
+        // Little room: refused and cut grants, rounds that end early. Cuts and finishing rounds
+        // come a few times a run, so this test takes twice the passes by default.
+        if (!$test$plusargs("PASSES=")) passes = 48;
         for (int pass = 0; pass < passes; pass++) begin
           stall_percent  = (pass % 3 == 2) ? 30 : 0;
           intake_percent = (pass % 3 == 2) ? 30 : 0;
@@ -1768,7 +1770,7 @@ module tb;
     if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
         reach.later_rounds == 0 || reach.back_to_back == 0 || reach.open_turns == 0 ||
         reach.held == 0 || reach.level_passing == 0 || reach.level_short == 0 ||
-        reach.level_finish_slots == 0 || reach.extras_held == 0 ||
+        reach.level_finish_slots == 0 || reach.extras_held == 0 || reach.extras_passed == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 ||
         (HasHints && reach.hints_used == 0) || reach.extras_fresh == 0 ||
         reach.extras_same_onu == 0 || reach.extras_opened_later == 0 || reach.extras_ploam == 0))
@@ -1786,8 +1788,8 @@ module tb;
     if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0 ||
         reach.cut_grants == 0 || reach.cut_empty == 0 || reach.level_open_turns == 0 ||
         reach.cut_on_record == 0 ||
-        reach.finishing_rounds == 0 || reach.passed_slots == 0 || reach.extras_passed == 0 ||
-        reach.extras_over_room == 0)) begin
+        reach.finishing_rounds == 0 || reach.passed_slots == 0 || reach.extras_over_room == 0))
+    begin
       errors++;
       $error("sweep_tight missed a scenario");
     end
