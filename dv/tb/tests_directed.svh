@@ -645,6 +645,7 @@ endtask
 // A weight change committed while the surplus rounds run
 task automatic test_weight_change_surplus();
   int target;
+  int earliest = -1;
   env.start();
   setup_profiles();
   for (int onu = 0; onu < 8; onu++) env.onu_set(onu, onu % 4, 1);
@@ -655,12 +656,16 @@ task automatic test_weight_change_surplus();
   env.commit();
   env.run_frames(4);
 
+  // The surplus rounds of a pass vary from one to four, so the push is aimed by the earliest
+  // pack seen so far
   for (int change = 0; change < 6; change++) begin
     int alloc_id;
     alloc_id = $urandom_range(23, 0);
     env.wait_map_done();
-    target = env.open_map.first_record_cycle / 2;
-    target += $urandom_range(env.open_map.first_record_cycle / 3, 0);
+    if (earliest < 0 || env.open_map.first_record_cycle < earliest)
+      earliest = env.open_map.first_record_cycle;
+    target = earliest / 2;
+    target += $urandom_range(earliest / 6, 0);
     if (target < 8) target = 8;
 
     // Arguments first, so that only the op write falls inside the pass
