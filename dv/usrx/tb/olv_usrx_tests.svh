@@ -1357,8 +1357,15 @@ endtask
 typedef enum int {
   RaceExcessWord,
   RaceUndescribedLost,
+  RaceUndescribedStart,
   RaceLostBurst
 } race_stimulus_e;
+
+// Cycles from an undescribed event to its cause, and the age at which a read must see an event
+// at the input (undescribed events, excess words) or an output transfer
+localparam int UndescribedCauseCycles = 3;
+localparam int InputEventAge = 5;
+localparam int OutputEventAge = 4;
 
 // Returns just after the given clock edge, once the environment has sampled it
 task automatic edge_wait(longint target);
@@ -1386,20 +1393,21 @@ task automatic apb_at(longint target, bit write, logic [ApbAddrW-1:0] addr,
             ));
 endtask
 
-// One event at the given edge: a lone excess word, a lost event for a key nobody described, or
-// the lost event of a burst described ahead
+// One event at the given edge: a lone excess word, a lost event or a one-word start for a key
+// nobody described, or the lost event of a burst described ahead
 task automatic race_stimulus(race_stimulus_e kind, usrx_plan plan, longint target);
   edge_wait(target - 1);
-  if (kind == RaceExcessWord) begin
+  if (kind inside {RaceExcessWord, RaceUndescribedStart}) begin
     vif.phy_valid <= 1;
     vif.phy_data  <= $urandom();
-  end else begin
-    vif.phy_lost <= 1;
-    vif.phy_frame <= plan.frame;
-    vif.phy_start_time <= plan.start_time;
   end
+  if (kind == RaceUndescribedStart) vif.phy_start <= 1;
+  if (kind inside {RaceUndescribedLost, RaceLostBurst}) vif.phy_lost <= 1;
+  vif.phy_frame <= plan.frame;
+  vif.phy_start_time <= plan.start_time;
   edge_wait(target);
   vif.phy_valid <= 0;
+  vif.phy_start <= 0;
   vif.phy_lost  <= 0;
 endtask
 
@@ -1476,16 +1484,16 @@ task automatic measure_read_lag();
 endtask
 
 // The spec gives the cycle in which a counter counts only as a bound: a read sees every event at
-// least four cycles older than its access phase (the report, for a counter of reports). When a
-// CTRL write takes effect and which cycle a read returns are not given, so the outcome of a clear
-// in the counting cycle itself cannot be told at the ports. The test checks what can: reads and
-// clears change outcome once each, within the bound, a clear before the event keeps it and a clear
-// that comes when a read already sees the event loses it.
+// least four cycles older than its access phase (the report, for a counter of reports), or five
+// for an event at the input. When a CTRL write takes effect and which cycle a read returns are
+// not given, so the outcome of a clear in the counting cycle itself cannot be told at the ports.
+// The test checks what can: reads and clears change outcome once each, within the bound, a clear
+// before the event keeps it and a clear that comes when a read already sees the event loses it.
 task automatic race_counter(race_stimulus_e kind, counter_e index);
   logic [ApbDataW-1:0] value;
   logic [ApbAddrW-1:0] addr = RegCounter + ApbAddrW'(4 * index);
   longint delay, first_delay, irq_delay;
-  int base, first_seen = -1, last_kept = -100;
+  int base, age, first_seen = -1, last_kept = -100;
   string report_note = "";
   bit lost = 0;
 
@@ -1493,6 +1501,7 @@ task automatic race_counter(race_stimulus_e kind, counter_e index);
   race_run(kind, addr, 0, '0, 0, value, delay, irq_delay);
   first_delay = delay;
   base = delay < 0 ? 0 : int'(delay);
+  age = kind == RaceLostBurst ? OutputEventAge : InputEventAge;
 
   for (int offset = base; offset <= base + 8; offset++) begin
     race_run(kind, addr, 0, '0, offset, value, delay, irq_delay);
@@ -1506,12 +1515,12 @@ task automatic race_counter(race_stimulus_e kind, counter_e index);
           value == 1, $sformatf(
           "race %s: read at +%0d misses the event seen at +%0d", index.name(), offset, first_seen));
   end
-  env.check(first_seen > base && first_seen <= base + 4, $sformatf(
+  env.check(first_seen > base && first_seen <= base + age, $sformatf(
             "race %s: first read that sees the event at +%0d, expected +%0d to +%0d",
             index.name(),
             first_seen,
             base + 1,
-            base + 4
+            base + age
             ));
   if (first_seen < 0) first_seen = base + 8;
 
@@ -1539,7 +1548,7 @@ task automatic race_counter(race_stimulus_e kind, counter_e index);
     if (value == 0) lost = 1;
   end
   if (first_delay >= 0) report_note = $sformatf("; report at +%0d", first_delay);
-  figure($sformatf("clear_race_%s", index.name()), $sformatf(
+  figure($sformatf("clear_race_%s_%s", index.name(), kind.name()), $sformatf(
          "a clear at +%0d keeps the event, at +%0d loses it; reads see it from +%0d%s",
          last_kept,
          last_kept + 1,
@@ -1550,6 +1559,7 @@ endtask
 
 task automatic test_race_counter_clear();
   race_counter(RaceUndescribedLost, CntUndescribed);
+  race_counter(RaceUndescribedStart, CntUndescribed);
   race_counter(RaceLostBurst, CntLost);
   race_settle();
   void'(add_random(1, 40));
@@ -1557,9 +1567,10 @@ task automatic test_race_counter_clear();
   run_and_check();
 endtask
 
-// A cause is set in the cycle after its event, whatever the mask, and irq follows it in the same
-// cycle. A W1C write whose access ends at the edge that sets the cause leaves it set; one edge
-// later clears it.
+// A cause is set in the cycle after its report, or three cycles after an undescribed event,
+// whatever the mask, and irq follows it in the same cycle. A W1C write whose access ends at the
+// edge that sets the cause leaves it set; one edge later clears it. The writes are aimed at the
+// cycle the specification gives.
 task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] mask = 32'd1 << cause;
@@ -1570,7 +1581,7 @@ task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
   env.reg_write(RegIrqMask, mask);
   race_run(kind, RegId, 0, '0, 2, value, delay, irq_delay);
   set_cycle = irq_delay;
-  expected  = (kind == RaceLostBurst) ? delay + 1 : 1;
+  expected  = (kind == RaceLostBurst) ? delay + 1 : UndescribedCauseCycles;
   if (delay >= 0) report_note = $sformatf(", report at +%0d", delay);
   env.check(set_cycle == expected, $sformatf(
             "race cause %s: irq high from cycle +%0d after the event, expected +%0d%s",
@@ -1579,13 +1590,12 @@ task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
             expected,
             report_note
             ));
-  figure($sformatf("irq_cycle_%s", cause.name()), $sformatf(
+  figure($sformatf("irq_cycle_%s_%s", cause.name(), kind.name()), $sformatf(
          "irq high from cycle +%0d after the event%s", set_cycle, report_note));
-  if (set_cycle < 1) return;
 
-  // The cause is set at the edge that opens cycle set_cycle
+  // The cause is set at the edge that opens its cycle
   for (int offset = -2; offset <= 2; offset++) begin
-    race_run(kind, RegIrqStatus, 1, mask, int'(set_cycle) - 1 + offset, value, delay, irq_delay);
+    race_run(kind, RegIrqStatus, 1, mask, int'(expected) - 1 + offset, value, delay, irq_delay);
     env.check(irq_delay == set_cycle, $sformatf(
               "race cause %s: irq high from +%0d, %0d before", cause.name(), irq_delay, set_cycle));
     env.reg_read(RegIrqStatus, value);
@@ -1619,6 +1629,7 @@ endtask
 
 task automatic test_race_irq_undescribed();
   race_irq(RaceUndescribedLost, IrqUndescribed);
+  race_irq(RaceUndescribedStart, IrqUndescribed);
   race_settle();
   void'(add_random(1, 40));
   void'(add_random(0, 40));
