@@ -128,15 +128,17 @@ are listed in the block's section of ``dv/regress.list``.
      - It follows the synchronized reset directly.
      - ``reset_first_cycle``
    * - A lost event for a key that no burst describes, in cycle E, sets IRQ_STATUS bit 3 and
-       raises ``irq`` in cycle E + 3, where the specification sets the cause in cycle E + 1. The
+       raises ``irq`` in cycle E + 3, where the specification set the cause in cycle E + 1. The
        delay lies between the burst unit's event matching and the control unit's causes.
      - low
-     - Open. The control unit or the specification is to change.
-     - ``race_irq_undescribed`` (known issue)
+     - The specification gives the matching stage's latency: an undescribed ``phy_start`` or
+       ``phy_lost`` in cycle t sets bit 3 in cycle t + 3.
+     - ``race_irq_undescribed``
    * - A lone excess word in cycle E: a COUNTER[5] read with its access phase in cycle E + 4
        returns the old count, one in E + 5 the new one, a cycle past the specification's bound.
        The delay lies between the burst unit, which finds excess words, and the control unit's
        counters.
      - low
-     - Open. The burst or control unit, or the specification, is to change.
-     - ``race_excess_words`` (known issue)
+     - The specification bounds events at the input (undescribed events and excess words) at
+       five cycles before a read sees them.
+     - ``race_excess_words``, ``race_counter_clear``

@@ -168,21 +168,23 @@ idle around them, and repeat the pair with the access moved one cycle at a time.
 every counter and cause is cleared on both sides, so that the model stays exact for the end of
 the test.
 
-The specification fixes the interrupt side exactly. A cause is set in the cycle after its event,
-``irq`` follows IRQ_STATUS in the same cycle, and a W1C write in the cycle that sets a cause
-leaves it set. ``race_irq_clear`` and ``race_irq_undescribed`` find the first cycle of ``irq``
-after a report (lost burst) and after an undescribed event, check it against the specification,
-and then sweep a W1C write from two cycles before to two cycles after the edge that sets the
+The specification fixes the interrupt side exactly. A cause is set in the cycle after its report,
+or three cycles after an undescribed ``phy_start`` or ``phy_lost``, ``irq`` follows IRQ_STATUS in
+the same cycle, and a W1C write in the cycle that sets a cause leaves it set. ``race_irq_clear``
+and ``race_irq_undescribed`` find the first cycle of ``irq`` after a report (lost burst) and after
+an undescribed lost event and start, check it against the specification, and then sweep a W1C
+write from two cycles before to two cycles after the edge at which the specification sets the
 cause. We take a write to act at the end of its access phase, as APB has it.
 
-The counter side is fixed only in part. A counter may count up to four cycles after its event,
-and the specification does not say in which cycle a CTRL write takes effect. So the exact
-outcome of a clear in the counting cycle cannot be seen at the ports. ``race_counter_clear`` and
+The counter side is fixed only in part. A read must see an event four cycles after its output
+transfer, or five after an event at the input (an undescribed event or an excess word), and the
+specification does not say in which cycle a CTRL write takes effect. So the exact outcome of a
+clear in the counting cycle cannot be seen at the ports. ``race_counter_clear`` and
 ``race_excess_words`` sweep a read and then a clear over the cycles around the event and check what
-the specification does fix: a read changes from the old to the new count once, within four cycles
-of the event (of the report, for a counter of reports), a clear changes from keeping to losing the
-event once, a clear before the event keeps it, and a clear issued when a read already sees the
-event loses it. The figures of the run give the cycles found.
+the specification does fix: a read changes from the old to the new count once, within that bound,
+a clear changes from keeping to losing the event once, a clear before the event keeps it, and a
+clear issued when a read already sees the event loses it. The figures of the run give the cycles
+found.
 
 Counter saturation runs on the small configuration, whose counters are 12 bits wide.
 ``counter_saturation`` drives EXCESS_WORDS, UNDESCRIBED, SYMBOLS and BIP_ERRORS past 4,095, and
@@ -249,9 +251,10 @@ Tests
        bursts cut by the lost event of the next burst, and a reset while the decoder still holds a
        burst
    * - ``race_counter_clear``, ``race_excess_words``
-     - reads and clears around an undescribed event and a lost burst's report (UNDESCRIBED and
-       LOST), and around a lone excess word
+     - reads and clears around an undescribed lost event and start and a lost burst's report
+       (UNDESCRIBED and LOST), and around a lone excess word
    * - ``race_irq_clear``, ``race_irq_undescribed``
-     - the cycle of ``irq`` and the W1C race for a lost burst and for an undescribed event
+     - the cycle of ``irq`` and the W1C race for a lost burst, and for an undescribed lost event
+       and start
    * - ``counter_saturation``
      - counters at the limit of 12-bit counters, on the small configuration
