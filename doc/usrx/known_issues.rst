@@ -49,16 +49,6 @@ are marked there as known and named here.
    * - The decoding latency has no target
      - The tests measure 131 cycles from a start word to the burst's first XGEM beat (70 from the
        end of its first codeword) and only bound it at 512 cycles.
-   * - IRQ_STATUS bit 3 is set two cycles late
-     - A lost event for a key nobody described, in cycle E, sets the cause and raises ``irq`` in
-       cycle E + 3. The specification sets a cause in the cycle after its event. The W1C race
-       itself behaves as specified against the cycle in which the cause is set. The test
-       ``race_irq_undescribed`` fails on this and is listed as a known issue.
-   * - EXCESS_WORDS is seen one cycle late
-     - A read whose access phase is four cycles after a lone excess word still returns the old
-       count, and the read one cycle later returns the new one. The specification promises that a
-       read sees every event four cycles older than its access phase. The test
-       ``race_excess_words`` fails on this and is listed as a known issue.
    * - A CTRL clear in the counting cycle cannot be checked exactly at the ports
      - The specification gives the cycle in which a counter counts only as a bound, and does not
        say in which cycle a CTRL write takes effect or which cycle's state a read returns. The
