@@ -130,122 +130,109 @@ module olv_sweep
   } join_t;
 
   // Control
-  sweep_state_e                         sweep_state;
-  sweep_mode_e                          mode;
-  logic                                 fixed_start;
-  logic                                 assured_start;
-  logic                                 start;
-  logic                                 first_round;
-  logic          [       SweepTagW-1:0] sweep_tag;
-  logic                                 round_finishing;
-  logic                                 turn_pending;
-  logic          [           SlotW-1:0] finish_slot;
-  logic          [        QuantumW-1:0] round_quantum;
-  logic          [        QuantumW-1:0] finish_quantum;
-  logic                                 land_finish;
-  logic                                 weigh_valid;
-  logic          [         WeightW-1:0] weigh_weight;
-  logic          [        QuantumW-1:0] weigh_quantum;
-  logic          [WeightW+QuantumW-1:0] weigh_product;
-  logic                                 product_valid;
-  logic                                 product_over;
-  logic          [        DeficitW-1:0] product_low;
-  logic          [        DeficitW-1:0] weighted;
-  logic          [        DeficitW-1:0] join_weighted;
-  logic          [        DeficitW-1:0] weigh_head;
-  logic                                 weigh_empty;
-  logic                                 weigh_full;
-  logic          [      JoinCountW-1:0] weigh_count;
-  logic          [          CountW-1:0] issue_left;
-  logic          [           SlotW-1:0] read_slot;
-  logic          [           SlotW-1:0] return_slot;
-  logic                                 stop;
-  logic                                 round_over;
-  logic                                 drained;
-  logic          [           WordW-1:0] room_init;
-  logic          [            TagW-1:0] map_tag;
-  logic                                 stat_index;
-  logic          [                 1:0] hint_index;
+  sweep_state_e                   sweep_state;
+  sweep_mode_e                    mode;
+  logic                           fixed_start;
+  logic                           assured_start;
+  logic                           start;
+  logic                           first_round;
+  logic          [ SweepTagW-1:0] sweep_tag;
+  logic                           round_finishing;
+  logic                           turn_pending;
+  logic          [     SlotW-1:0] finish_slot;
+  logic          [  DeficitW-1:0] join_weighted;
+  logic                           weigh_ready;
+  logic          [JoinCountW+1:0] weigh_pending;
+  logic          [    CountW-1:0] issue_left;
+  logic          [     SlotW-1:0] read_slot;
+  logic          [     SlotW-1:0] return_slot;
+  logic                           stop;
+  logic                           round_over;
+  logic                           drained;
+  logic          [     WordW-1:0] room_init;
+  logic          [      TagW-1:0] map_tag;
+  logic                           stat_index;
+  logic          [           1:0] hint_index;
 
   // T-CONT port
-  logic                                 read_want;
-  logic                                 write_want;
-  logic                                 read_fire;
-  logic                                 write_fire;
-  logic          [      JoinCountW-1:0] tc_outstanding;
-  logic          [      JoinCountW-1:0] tc_outstanding_next;
-  logic          [      JoinCountW-1:0] tc_discard;
-  logic                                 tc_land;
-  landed_t                              land_in;
-  tc_state_t                            demand_state;
-  logic                                 rec_clear;
-  logic                                 drop_unprov;
-  logic                                 drop_not_report;
-  logic                                 drop_late;
-  hint_rec_t                            hint_in;
-  logic          [            OnuW-1:0] fetch_head;
-  logic                                 fetch_empty;
-  logic                                 fetch_bypass;
-  logic          [            OnuW-1:0] land_onu;
-  logic                                 fetch_full;
-  logic          [      JoinCountW-1:0] fetch_count;
+  logic                           read_want;
+  logic                           write_want;
+  logic                           read_fire;
+  logic                           write_fire;
+  logic          [JoinCountW-1:0] tc_outstanding;
+  logic          [JoinCountW-1:0] tc_outstanding_next;
+  logic          [JoinCountW-1:0] tc_discard;
+  logic                           tc_land;
+  landed_t                        land_in;
+  tc_state_t                      demand_state;
+  logic                           rec_clear;
+  logic                           drop_unprov;
+  logic                           drop_not_report;
+  logic                           drop_late;
+  hint_rec_t                      hint_in;
+  logic          [      OnuW-1:0] fetch_head;
+  logic                           fetch_empty;
+  logic                           fetch_bypass;
+  logic          [      OnuW-1:0] land_onu;
+  logic                           fetch_full;
+  logic          [JoinCountW-1:0] fetch_count;
 
   // ONU port
-  logic                                 onu_read_want;
-  logic                                 onu_write_want;
-  logic                                 onu_read_fire;
-  logic                                 onu_write_fire;
-  logic          [      JoinCountW-1:0] onu_outstanding;
-  logic          [      JoinCountW-1:0] onu_outstanding_next;
-  logic          [      JoinCountW-1:0] onu_discard;
-  logic                                 onu_land;
-  landed_t                              join_head;
-  logic                                 join_empty;
-  logic                                 join_full;
-  logic          [      JoinCountW-1:0] join_count;
-  onu_response_t                        onu_in;
-  onu_response_t                        onu_head;
-  onu_response_t                        onu_join;
-  logic                                 onu_ready;
-  logic                                 onu_empty;
-  logic                                 onu_full;
-  logic          [      JoinCountW-1:0] onu_count;
-  logic                                 join_pop;
+  logic                           onu_read_want;
+  logic                           onu_write_want;
+  logic                           onu_read_fire;
+  logic                           onu_write_fire;
+  logic          [JoinCountW-1:0] onu_outstanding;
+  logic          [JoinCountW-1:0] onu_outstanding_next;
+  logic          [JoinCountW-1:0] onu_discard;
+  logic                           onu_land;
+  landed_t                        join_head;
+  logic                           join_empty;
+  logic                           join_full;
+  logic          [JoinCountW-1:0] join_count;
+  onu_response_t                  onu_in;
+  onu_response_t                  onu_head;
+  onu_response_t                  onu_join;
+  logic                           onu_ready;
+  logic                           onu_empty;
+  logic                           onu_full;
+  logic          [JoinCountW-1:0] onu_count;
+  logic                           join_pop;
 
   // Join stage
-  join_t                                join_d;
-  logic                                 join_valid;
-  logic          [         TcLanes-1:0] join_lanes;
-  events_t                              join_events;
-  logic                                 charge_ready;
-  logic                                 charge_busy;
-  logic                                 round_cut;
-  logic          [            OnuW-1:0] visit_onu;
-  tc_conf_t                             visit_conf;
-  tc_state_t                            visit_state;
-  logic                                 visit_eligible;
-  logic                                 visit_again;
-  logic          [             WordW:0] visit_extras;
-  logic          [        DeficitW-1:0] visit_product;
-  logic                                 visit_take;
-  logic                                 visit_leave;
-  logic                                 visit_counted;
-  logic                                 visit_counted_level;
-  logic                                 visit_mark;
-  logic                                 mark_counted;
-  logic                                 mark_counted_level;
-  logic                                 sums_busy;
+  join_t                          join_d;
+  logic                           join_valid;
+  logic          [   TcLanes-1:0] join_lanes;
+  events_t                        join_events;
+  logic                           charge_ready;
+  logic                           charge_busy;
+  logic                           round_cut;
+  logic          [      OnuW-1:0] visit_onu;
+  tc_conf_t                       visit_conf;
+  tc_state_t                      visit_state;
+  logic                           visit_eligible;
+  logic                           visit_again;
+  logic          [       WordW:0] visit_extras;
+  logic          [  DeficitW-1:0] visit_product;
+  logic                           visit_take;
+  logic                           visit_leave;
+  logic                           visit_counted;
+  logic                           visit_counted_level;
+  logic                           visit_mark;
+  logic                           mark_counted;
+  logic                           mark_counted_level;
+  logic                           sums_busy;
 
   // Write-back
-  logic                                 wr_valid;
-  logic          [           SlotW-1:0] wr_slot;
-  logic          [         TcLanes-1:0] wr_lanes;
-  tc_state_t                            wr_state;
-  logic                                 link_valid;
-  logic          [            OnuW-1:0] link_onu;
-  onu_conf_t                            link_shadow;
-  onu_conf_t                            link_live;
-  onu_list_t                            link_list;
+  logic                           wr_valid;
+  logic          [     SlotW-1:0] wr_slot;
+  logic          [   TcLanes-1:0] wr_lanes;
+  tc_state_t                      wr_state;
+  logic                           link_valid;
+  logic          [      OnuW-1:0] link_onu;
+  onu_conf_t                      link_shadow;
+  onu_conf_t                      link_live;
+  onu_list_t                      link_list;
 
   // Sweep control
   assign fixed_start = phase_start && (phase == PhFixed) && !abandon;
@@ -276,7 +263,6 @@ module olv_sweep
       mode            <= SweepFixed;
       first_round     <= 1'b0;
       round_finishing <= 1'b0;
-      round_quantum   <= '0;
       turn_pending    <= 1'b0;
       finish_slot     <= '0;
       done            <= 1'b0;
@@ -289,13 +275,11 @@ module olv_sweep
         if (fixed_start) begin
           mode <= SweepFixed;
         end else if (assured_start) begin
-          mode          <= SweepAssured;
-          round_quantum <= level;
+          mode <= SweepAssured;
         end else begin
           mode            <= SweepSurplus;
           first_round     <= probing;
           round_finishing <= finishing;
-          round_quantum   <= quantum;
           turn_pending    <= turn_open && finishing;
           finish_slot     <= first_slot & SlotMask;
         end
@@ -388,62 +372,31 @@ module olv_sweep
 
   assign hint_in = tc_rdata.hint[hint_index];
 
-  // Weighted quantum, which the surplus stage adds to the deficit. The assured sweep weighs the
-  // carried level instead, or the level after an unfinished round for the slots that round has
-  // still to visit, all but a slot whose open turn the round will serve alone. The multiplier
-  // runs from registers in the cycle after the entry lands and its product is registered, which
-  // keeps it off the landing path and off the queue's input. A slot leaves the join queue no
-  // earlier than its ONU entry returns, two cycles after it landed, so by then its product is
-  // registered or queued beside it.
-  assign land_finish = (mode == SweepAssured) && unfinished && (return_slot >= first_slot) &&
-      !(turn_open && (return_slot == first_slot));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_quantum <= '0;
-      weigh_valid    <= 1'b0;
-      product_valid  <= 1'b0;
-    end else begin
-      if (assured_start) begin
-        finish_quantum <= level_finish;
-      end
-      weigh_valid   <= tc_land;
-      product_valid <= weigh_valid && !abandon;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tc_land) begin
-      weigh_weight  <= tc_rdata.live.weight;
-      weigh_quantum <= land_finish ? finish_quantum : round_quantum;
-    end
-    if (weigh_valid) begin
-      product_over <= |weigh_product[WeightW+QuantumW-1:DeficitW];
-      product_low  <= weigh_product[DeficitW-1:0];
-    end
-  end
-
-  assign weigh_product = (WeightW + QuantumW)'(weigh_weight) * (WeightW + QuantumW)'(weigh_quantum);
-  assign weighted = product_over ? '1 : product_low;
-
-  // A product whose slot leaves the join queue as it is registered skips the queue
-  olv_sweep_fifo #(
-      .Depth (JoinDepth),
-      .data_t(logic [DeficitW-1:0])
+  // Weighted quantum
+  olv_sweep_weigh #(
+      .Depth(JoinDepth)
   ) u_weigh (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abandon),
-      .push     (product_valid && !(weigh_empty && join_pop)),
-      .push_data(weighted),
-      .pop      (join_pop && !weigh_empty),
-      .head     (weigh_head),
-      .empty    (weigh_empty),
-      .full     (weigh_full),
-      .count    (weigh_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mode         (mode),
+      .start        (start),
+      .fixed_start  (fixed_start),
+      .assured_start(assured_start),
+      .abandon      (abandon),
+      .quantum      (quantum),
+      .level        (level),
+      .level_finish (level_finish),
+      .first_slot   (first_slot),
+      .turn_open    (turn_open),
+      .unfinished   (unfinished),
+      .land         (tc_land),
+      .land_slot    (return_slot),
+      .land_weight  (tc_rdata.live.weight),
+      .pop          (join_pop),
+      .weighted     (join_weighted),
+      .ready        (weigh_ready),
+      .pending      (weigh_pending)
   );
-
-  assign join_weighted = weigh_empty ? weighted : weigh_head;
 
   always_comb begin
     land_in = '0;
@@ -804,17 +757,13 @@ module olv_sweep
       tc_land |-> !fetch_full || (onu_read_fire && !fetch_empty));
 
   // The product of every slot in the join queue is queued, registered or being formed, and the
-  // slot at the head has it when it leaves
+  // slot at the head has it by the time its ONU entry is back, whether or not it leaves then
   olv_sweep_weigh_pairs_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (JoinCountW + 2)'(weigh_count) + (JoinCountW + 2)'(weigh_valid) +
-      (JoinCountW + 2)'(product_valid) == (JoinCountW + 2)'(join_count));
+      weigh_pending == (JoinCountW + 2)'(join_count));
 
-  olv_sweep_weigh_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) join_pop |-> !weigh_empty || product_valid);
-
-  olv_sweep_weigh_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) product_valid |-> !weigh_full || join_pop);
+  olv_sweep_weigh_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> weigh_ready);
 
   olv_sweep_join_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) tc_land |-> !join_full || join_pop);

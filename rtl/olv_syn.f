@@ -20,6 +20,7 @@ rtl/olv_gp_assured.sv
 rtl/olv_sweep_fifo.sv
 rtl/olv_sweep_charge.sv
 rtl/olv_sweep_sums.sv
+rtl/olv_sweep_weigh.sv
 rtl/olv_sweep.sv
 rtl/olv_sp_div.sv
 rtl/olv_sp_stage.sv

@@ -15,6 +15,7 @@ rtl/olv_gp_assured.sv
 rtl/olv_sweep_fifo.sv
 rtl/olv_sweep_charge.sv
 rtl/olv_sweep_sums.sv
+rtl/olv_sweep_weigh.sv
 rtl/olv_sweep.sv
 dv/unit/sp/sp_ref.sv
 dv/unit/sweep/tb.sv
