@@ -103,7 +103,6 @@ module olv_sweep_charge
 
   localparam int unsigned NumOnus = Config.num_onu;
   localparam int unsigned OnuIndexW = (NumOnus > 1) ? $clog2(NumOnus) : 1;
-  localparam logic [SlotW-1:0] SlotMask = SlotW'(Config.num_tcont - 1);
   localparam int unsigned ExtrasW = WordW + 1;
   localparam int unsigned LeftW = ExtrasW + 2;
 
@@ -178,7 +177,6 @@ module olv_sweep_charge
   logic                            offer_valid;
   logic                            offer_take;
   logic                            offer_skip;
-  logic                            round_last;
   tc_state_t                       fixed_state;
   logic          [      WordW-1:0] fixed_words;
   logic                            fixed_request;
@@ -348,7 +346,6 @@ module olv_sweep_charge
   assign offer_take = offer_valid && !charge_valid;
 
   // A surplus round ends when the room runs out or at the first slot the room cuts
-  assign round_over = (mode == SweepSurplus) && ((room == '0) || round_cut);
   assign offer_skip = round_over;
   assign in_ready   = !offer_valid || fire || (offer_take && offer_skip);
 
@@ -649,54 +646,44 @@ module olv_sweep_charge
     end
   end
 
-  // Events and resume pointer
+  // Events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events       <= '0;
-      resume_valid <= 1'b0;
-      resume_slot  <= '0;
-      resume_cut   <= 1'b0;
+      events <= '0;
     end else begin
-      events       <= '0;
-      resume_valid <= 1'b0;
+      events <= '0;
       if (fire && !abandon) begin
         events.drop_unprov     <= offer_q.events.drop_unprov;
         events.drop_not_report <= offer_q.events.drop_not_report;
         events.drop_late       <= offer_q.events.drop_late;
         events.hint_drop       <= offer_q.events.hint_drop;
         events.shortfall       <= slot_shortfall;
-        if (mode == SweepSurplus && surplus_q.eligible && (alloc || surplus_grant.cut)) begin
-          resume_valid <= 1'b1;
-          resume_cut   <= surplus_grant.cut;
-          resume_slot  <= surplus_grant.cut ? offer_q.slot : (offer_q.slot + SlotW'(1)) & SlotMask;
-        end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_cut <= 1'b0;
-    end else if (start || abandon) begin
-      round_cut <= 1'b0;
-    end else if (fire && (mode == SweepSurplus) && surplus_grant.cut) begin
-      round_cut <= 1'b1;
-    end
-  end
-
-  // A round reaches its last slot unless the room stops it first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_last <= 1'b0;
-    end else if (start || abandon) begin
-      round_last <= 1'b0;
-    end else if (fire && (mode == SweepSurplus) && (offer_q.slot == SlotMask) &&
-                 !surplus_grant.cut) begin
-      round_last <= 1'b1;
-    end
-  end
-
-  assign round_stopped = round_cut || !round_last;
+  // Resume pointer and end of the round
+  olv_sweep_round #(
+      .Config(Config)
+  ) u_round (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mode         (mode),
+      .start        (start),
+      .abandon      (abandon),
+      .room         (room),
+      .fire         (fire),
+      .slot         (offer_q.slot),
+      .eligible     (surplus_q.eligible),
+      .alloc        (alloc),
+      .cut          (surplus_grant.cut),
+      .resume_valid (resume_valid),
+      .resume_slot  (resume_slot),
+      .resume_cut   (resume_cut),
+      .round_cut    (round_cut),
+      .round_stopped(round_stopped),
+      .round_over   (round_over)
+  );
 
   assign busy = offer_valid || charge_valid || post_valid || post_link;
 
@@ -808,10 +795,6 @@ module olv_sweep_charge
   assert property (@(posedge clk) disable iff (!rst_n)
       ploam_charge |-> !charge_q.open && offer_q.first);
 
-  olv_sweep_charge_cut_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire && mode == SweepSurplus && surplus_grant.cut |-> !round_cut);
-
   olv_sweep_charge_passed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && offer_q.passed |-> mode == SweepSurplus && !alloc && !surplus_grant.cut
@@ -834,12 +817,6 @@ module olv_sweep_charge
   olv_sweep_charge_done_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!wr_done || post_valid) && (!link_done || post_link));
-
-  // The resume pointer moves only for a surplus allocation or cut, one event per slot
-  olv_sweep_charge_resume_event_a :
-  assert property (@(posedge clk) disable iff (!rst_n) resume_valid |-> $past(
-      mode == SweepSurplus && fire && !abandon
-  ));
 `endif
 
 endmodule
