@@ -94,11 +94,18 @@ module olv_sp_stage
     known && offer.eligible |-> offer.rem_least != '0 && offer.rem_least <= rem_demand
         && offer.rem_least <= rem_max);
 
-  // The weighted quantum of a slot that is not yet complete may still be on its way
+  // The allowance is the deficit plus the weighted quantum, or the deficit alone on an open turn,
+  // saturated at the top of its range. The weighted input holds the slot's own product only while
+  // a slot is valid and is left over from an earlier slot, or unknown, between slots.
+  logic [SumW-1:0] full_sum;
+  assign full_sum = SumW'(state.deficit) + SumW'(weighted);
+
   olv_sp_stage_allowance_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && valid && offer.eligible && !turn |-> offer.allowance >= state.deficit
-        && offer.allowance >= weighted);
+    known && valid && offer.eligible |->
+        (turn ? offer.allowance == state.deficit
+            : full_sum[DeficitW] ? offer.allowance == '1
+            : offer.allowance == full_sum[DeficitW-1:0]));
 `endif
 
 endmodule
