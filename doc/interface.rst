@@ -788,11 +788,16 @@ Later rounds
 Every fresh round after the first has Q = floor(256 * (R - E) / W), with R - E taken as 0 when E
 exceeds R, from the R, W and E that the round before it left. That round gathers W over the slots
 that are open for surplus after their visit (passed-over slots of a finishing round count with
-their state unchanged), and E over those of them whose candidate c(d + w * q), with d their deficit
-after the visit and q the quantum of the round just run, passes the minimum-grant test: one DBRu
-word if the slot is report-sourced and has no allocation yet in this map, and, for the first such
-slot of an ONU whose burst is not open, its overhead plus 12 words if a PLOAMu request is pending.
-So extras are set aside only for bursts that the next round is likely to open.
+their state unchanged), and E over those of them whose candidate c(d) on their deficit d alone, as
+it stands after the visit, passes the minimum-grant test: one DBRu word if the slot is
+report-sourced and has no allocation yet in this map, and, for the first such slot of an ONU whose
+burst is not open, its overhead plus 12 words if a PLOAMu request is pending.
+
+Such a slot passes at any quantum, so E sets room aside only for bursts that the next round will
+open. A slot held below G is left out, because the next round's quantum is not known when the slot
+is visited and is usually far smaller than the round's own. Setting its extras aside would leave
+that room idle when the slot stays held, and a burst that it does open is paid from the room, with
+a cut if the room runs out.
 
 Example
 ^^^^^^^
