@@ -1237,14 +1237,12 @@ package olv_model_pkg;
     endfunction
 
     // W and E for the next round, over the slots open after their visit. Only a slot whose
-    // candidate at the quantum just run passes the minimum grant counts its extras.
-    function void gather_next(int slot, int quantum, inout int weights, inout int extras,
-                              ref bit counted[]);
+    // candidate on its deficit alone passes the minimum grant counts its extras.
+    function void gather_next(int slot, inout int weights, inout int extras, ref bit counted[]);
       int candidate;
       if (!open_for_surplus(slot)) return;
       weights += live_tcont[slot].weight;
-      candidate = candidate_of(
-          slot, allowance_of(slot_state[slot].deficit, live_tcont[slot].weight, quantum));
+      candidate = candidate_of(slot, slot_state[slot].deficit);
       if (passes_min_grant(slot, candidate))
         extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
     endfunction
@@ -1296,14 +1294,14 @@ package olv_model_pkg;
 
           // Slots before the resume pointer are passed over but still count in W
           if (slot < start) begin
-            gather_next(slot, quantum, next_weight_sum, next_extras, counted);
+            gather_next(slot, next_weight_sum, next_extras, counted);
             continue;
           end
 
           surplus_visit(slot, !finishing && !fresh, quantum,
                         open_start && finishing && slot == start, cut);
           if (cut) return;
-          gather_next(slot, quantum, next_weight_sum, next_extras, counted);
+          gather_next(slot, next_weight_sum, next_extras, counted);
           if (room == 0) begin
             unfinished = (slot != num_tcont - 1);
             return;
