@@ -1,11 +1,11 @@
 // Sums of a sweep for the surplus round control
 //
 // The slot in the sweep's write-back stage is worked out here while its writes wait: whether it
-// stays open for surplus, and its candidate at the next quantum (at the carried level in the
-// assured sweep, at the quantum just used after a round). The flags that count an ONU's burst
-// overhead into E and E_L once per sweep live in the ONU word, so the slot's ONU write leaves
-// them there, and a short history of the last flags written covers the slots whose ONU read went
-// out before those writes. Once the state write is granted the slot is registered and added to
+// stays open for surplus, and its candidate: at the carried level in the assured sweep, and on its
+// deficit alone after a round, since only a slot that passes at any quantum has its extras set
+// aside for the next one. The flags that count an ONU's burst overhead into E and E_L once per
+// sweep live in the ONU word, so the slot's ONU write leaves them there, and a short history of
+// the last flags written covers the slots whose ONU read went out before those writes. Once the state write is granted the slot is registered and added to
 // the weight sum, the deficit sum, the level sums and the extras.
 
 module olv_sweep_sums
@@ -124,9 +124,10 @@ module olv_sweep_sums
     return onu[OnuIndexW-1:0];
   endfunction
 
-  // The candidate of the allowance d + w * q, with d the deficit as written, and the
-  // minimum-grant test on the record, as a visit would make them
-  assign allow_sum = AllowW'(visit_state.deficit) + AllowW'(visit_product);
+  // The candidate of the allowance d + w * L in the assured sweep, or of the deficit d as written
+  // after a round, and the minimum-grant test on the record, as a visit would make them
+  assign allow_sum = AllowW'(visit_state.deficit) +
+      ((mode == SweepAssured) ? AllowW'(visit_product) : '0);
   assign whole_words = allow_sum[DeficitW] ? '1 : allow_sum[DeficitW-1:FracW];
   assign rem_demand = (visit_state.demand > visit_state.grant) ?
       visit_state.demand - visit_state.grant : '0;
