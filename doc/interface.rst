@@ -839,8 +839,9 @@ of the words not spent on overhead or quiet windows, whatever the weights and ma
 The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
 round is shown in QUANTUM and the level L in LEVEL.
 
-The minimum grant applies to surplus grants and probes only. Fixed and assured grants are sized
-by credit, demand, maximum and room alone.
+The minimum grant applies to surplus grants and probes only, and a surplus grant is tested on the
+T-CONT's record in the map. Fixed and assured grants are sized by credit, demand, maximum and
+room alone.
 
 Burst lists and fallback parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,5 +953,7 @@ Every map satisfies:
 4. No T-CONT's data words exceed the lesser of its demand and its maximum.
 5. When any T-CONT's fixed or assured grant is refused or cut, no T-CONT receives surplus.
 
-Every data grant from a surplus round is 0 or at least the minimum grant, unless it equals the
-T-CONT's remaining demand or reaches its maximum.
+A T-CONT that receives surplus in a map holds data words of at least the minimum grant in that
+map, counting its fixed and assured words, unless its last surplus grant took its whole remaining
+demand or maximum. A later round can therefore add a single word to a record that already holds
+the minimum grant.
