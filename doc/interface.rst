@@ -728,9 +728,10 @@ the T-CONT's record in the map, not on the increment of one round.
   maximum has stopped keeps what it is owed, which the rules above bound by a fraction of a
   word, a grant held below G, or what a cut left of one round's allowance.
 
-The surplus rounds also end the moment R reaches 0. The round then in progress is unfinished
-unless that happened at slot N-1, with P on the slot after the last allocation. The turn is open
-from a cut until the finishing round visits the slot.
+The surplus rounds also end the moment a whole grant brings R to 0. The round then in progress is
+unfinished unless that happened at slot N-1, with P on the slot after the last allocation. A cut
+always leaves its round unfinished, at slot N-1 too. The turn is open from a cut until the
+finishing round visits the slot.
 
 A slot that is not eligible has its deficit set to 0. A held report-sourced T-CONT sends no DBRu,
 and its report is kept fresh by the poll of the fixed sweep for a demand above 0 and a report age
