@@ -741,9 +741,11 @@ Level of the first fresh round
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The carried level L is the sum of the quanta of the rounds of the last pass that ran surplus
-rounds, its finishing round included. It is what a T-CONT of weight 1 that nothing capped received
-in that pass. L is 0 after reset, and it is set when each round starts: the first round of a pass
-sets L to its own quantum, and each later round adds its quantum. A pass that runs no surplus
+rounds, its finishing round included. It stands for the words that a T-CONT of weight 1 that
+nothing capped is offered in one map. A finishing round serves only the slots from P on, so a
+slot below P had that round's share in the pass before. L is 0 after reset, and it is set when
+each round starts: the first round of a pass sets L to its own quantum, and each later round adds
+its quantum. A pass that runs no surplus
 round leaves L unchanged. The first fresh round starts from L, so that under a steady population
 it lands at or near the fair level in one step.
 
