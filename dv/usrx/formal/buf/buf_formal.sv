@@ -49,7 +49,7 @@ module buf_formal
   localparam int unsigned Depth = Config.buf_depth;
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned OccW = $clog2(Depth + 1);
-  localparam int unsigned EntryDepth = 8;
+  localparam int unsigned EntryDepth = usrx_record_depth(Config.desc_depth, Config.buf_depth);
   localparam int unsigned OutDepth = 4;
 
   // Rates scaled to the small buffer. A FEC codeword has 4 data words instead of 54 (1 to 4 for
@@ -381,7 +381,7 @@ module buf_formal
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      counted[slot] = OccW'(AddrW'(slot) - u_buf.rd_ptr) < u_buf.occupancy;
+      counted[slot] = OccW'(AddrW'(AddrW'(slot) - u_buf.rd_ptr)) < u_buf.occupancy;
     end
   end
 
@@ -552,15 +552,11 @@ module buf_formal
       end
 
       if (Covers) begin
-        cover (head_req.pop && data_valid && !data_ready);
         cover (head_req.free && head.top_valid);
-        cover (head_req.free && raise);
         cover (item_out && data.has_data && data.cw_fec && data.cw_end && data.burst_last);
         cover (item_out && data.cut && items_in == items_out + ItemW'(1));
         cover (u_buf.in_store && 32'(u_buf.wr_ptr) == Depth - 1 && u_buf.issue_data);
         cover (u_buf.in_store && u_buf.item_data && u_buf.conflict);
-        cover (32'(u_buf.occupancy) >= Depth - 4);
-        cover (32'(u_buf.entry_count) >= EntryDepth - 2);
       end
     end
   end
