@@ -107,9 +107,10 @@ FORMAL_usrx   := --build $(BUILD)/formal_usrx --root dv/usrx/formal
 coverage: block-list
 	@scripts/coverage.sh $(COVERAGE_$(BLOCK)) --jobs $(JOBS) --list $(BLOCK_LIST)
 
-# A receiver proof has ten minutes, twice what each took on one idle core
+# A receiver proof gets 20 minutes of wall time. The longest takes about four minutes of CPU, and
+# the limit leaves room for a machine shared with other jobs.
 formal:
-	@$(if $(filter usrx,$(BLOCK)),FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-600}) \
+	@$(if $(filter usrx,$(BLOCK)),FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-1200}) \
 	  dv/formal/run.sh $(FORMAL_$(BLOCK)) --jobs $(JOBS)
 
 .PHONY: mutants

@@ -1,7 +1,7 @@
 # One status record per descriptor, in order, through the burst unit, delay buffer and FS parser
 # at 4 descriptors, 2 complete bursts, 2 tokens and 16 words of buffer. Descriptors, line words,
 # event keys and the PLOAMu sink are free, and the line keeps the PHY adaptation's event rules.
-# FEC is off (see the harness).
+# The receiver is enabled and FEC is off (see the harness).
 # records: every record leaves in the cycle after its descriptor is popped, never before a
 #   descriptor was taken, and the k-th record carries the Alloc-ID and frame of the k-th
 #   descriptor taken. Bounded, depth 20. The cover task reaches a full descriptor queue at step
