@@ -10,17 +10,32 @@ are marked there as known and named here.
 
    * - Item
      - Reason
-   * - No line and branch coverage, no proofs in CI, no layout, equivalence or gate-level run
+   * - No layout, equivalence or gate-level run
      - Every unit now runs in the top level under its tests. These steps come next, and the make
        targets refuse ``BLOCK=usrx`` until then.
-   * - The delay buffer's proofs are incomplete
-     - ``dv/usrx/formal/buf`` proves in-order release and correction only as a bounded check to
-       depth 17 at 16 words of buffer. The proofs that no unread word is overwritten and that the
-       stack rules hold gave no answer within five minutes, and neither did the cover task.
-   * - The header decoder's proof is undecided
-     - ``dv/usrx/formal/hec`` states that every pattern of up to two flipped bits is corrected and
-       every pattern of three fails. Neither k-induction nor PDR finished in 17 minutes for either
-       width. The unit test checks every single and double error of many random headers instead.
+   * - Two of the delay buffer's proofs stop short of a codeword's life
+     - ``dv/usrx/formal/buf`` runs at 16 words of buffer. Its stack rules hold to depth 38, which
+       covers the longest codeword of its word stream with its worst stall. The check that no
+       unread word is overwritten stops at depth 20 and in-order release at depth 17, because every
+       further step roughly doubled their time. The ring first wraps near step 20, so a nearly full
+       ring lies outside both bounds. PDR gave no answer on the overwrite check within six minutes
+       on a busy machine.
+   * - The status-record proof is bounded and sees FEC-off bursts only
+     - ``dv/usrx/formal/record`` checks one record per descriptor, in order, through the burst
+       unit, delay buffer and parser to depth 20 at 4 descriptors. FEC codewords would wait on the
+       decoder, which the harness leaves out.
+   * - Some proved properties have no concurrent form in simulation
+     - The header decoder's three-flip case, the status-record numbering and the delay buffer's
+       in-order release are checked by the proofs and by the testbenches' scoreboards only. The
+       other properties have concurrent forms: ``olv_hec_wide_small_a`` and
+       ``olv_hec_narrow_small_a`` in the header decoder's unit test, ``olv_usrx_fifo_order_a``,
+       ``olv_usrx_fs_desc_record_a`` and ``olv_usrx_fs_record_desc_a`` for the records, and the
+       delay buffer's own assertions (``olv_rs_buf_no_overwrite_a``, ``olv_rs_buf_ring_a``,
+       ``olv_rs_buf_pop_top_a`` and the others).
+   * - A failing bounded check of the delay buffer or status records ends without a trace
+     - When ``abc bmc3`` finds a counterexample in these harnesses, the proof tool's conversion
+       of the trace stops on an internal error, so the job ends as ERROR (still a failure). The
+       same task run with ``smtbmc yices`` at the failing depth writes the trace.
    * - One top-level test fails in the coverage simulator only
      - Every top-level test of the regression has also run in the coverage simulator with its
        covergroups. ``review_stall_ring`` seed 3 from a random start state stops there at the first
@@ -28,7 +43,8 @@ are marked there as known and named here.
        starts high in that state and stays high after ``rst_n`` falls, until the first clock edge.
        The testbench, as the design review decided, checks the outputs from the second edge in
        reset only, and the assertion does not wait for it. The test passes in the regression's
-       simulator.
+       simulator. It makes ``make coverage BLOCK=usrx`` fail, whose figures otherwise meet the
+       targets.
    * - No test drives the delay buffer's record FIFO towards its bound
      - The FIFO is sized from a counting bound (43 records at the shipped sizes, see the
        architecture), and its overflow assertion is on in every test. No top-level test yet
