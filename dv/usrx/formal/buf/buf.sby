@@ -10,8 +10,8 @@
 #
 # space: the occupancy counts exactly the unread words, a write never lands on an unread word, a
 #   read always takes one and never shares the row being written, and the descriptor and output
-#   FIFOs never overflow. Bounded, depth 20: each step beyond it doubled the time, so this bound
-#   falls short of the 38 above. PDR did not close within 20 minutes.
+#   FIFOs never overflow. Bounded, depth 20: each further step roughly doubled the time, so this
+#   bound falls short of the 38 above. PDR gave no answer within six minutes on a busy machine.
 # head: pop only while done with a valid top, free only while done, never both, and the top
 #   pattern is XORed into exactly the word whose index it names, which is then popped or freed.
 #   Bounded, depth 38.
