@@ -562,39 +562,47 @@ module tb;
 
     // Map 62: R = 11, W = 1, E = 1, L = 0, so Q = 256 * 10 = 2,560. Alloc-ID
     // 2 has a candidate of 10 words on an empty record and is held with
-    // 2,560. Round 2 has Q = 2,560 again: the candidate of 20 passes but does
-    // not fit with its DBRu, and the cut of 10 would leave a record below 16,
-    // so nothing is granted. The turn is open with 5,120 kept.
+    // 2,560. A held deficit alone does not pass, so round 2 sets no extras
+    // aside: Q = 256 * 11 = 2,816 and A = 5,376. The candidate of 21 passes
+    // but does not fit with its DBRu, and the cut of 10 would leave a record
+    // below 16, so nothing is granted. The turn is open with 5,376 kept and
+    // L = 2,560 + 2,816.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
     expect_value("minimum grant quantum 62", model.quantum(), 2560);
     expect_value("minimum grant rounds 62", model.rounds_run(), 2);
-    expect_value("minimum grant deficit 62", read_back[9], 5120);
+    expect_value("minimum grant round 2 quantum 62", model.round_quantum(2), 2816);
+    expect_value("minimum grant deficit 62", read_back[9], 5376);
     expect_value("minimum grant resume 62", model.resume_pointer(), 2);
     expect_value("minimum grant turn 62", model.resume_turn_open(), 1);
-    expect_value("minimum grant level 62", model.carried_level(), 5120);
+    expect_value("minimum grant level 62", model.carried_level(), 5376);
 
-    // Map 63: the step from L = 5,120 falls below 0, and the finishing round
-    // at 2,560 gives the open slot its deficit alone: 20 words, cut to
-    // nothing again. No fresh round runs, so QUANTUM is 0 and L = 2,560.
+    // Map 63: the open slot counts at A_L = 5,376 + 5,376, so F = 10,752
+    // against 256 * (R - E_L) = 2,560 and the step from L falls below 0.
+    // The finishing round at 2,816 gives the open slot its deficit alone: 21
+    // words, cut to nothing again. No fresh round runs, so QUANTUM is 0 and
+    // L = 2,816.
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 5120);
+    expect_value("minimum grant deficit 63", read_back[9], 5376);
     expect_value("minimum grant quantum 63", model.quantum(), 0);
-    expect_value("minimum grant level 63", model.carried_level(), 2560);
+    expect_value("minimum grant rounds 63", model.rounds_run(), 1);
+    expect_value("minimum grant level 63", model.carried_level(), 2816);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
-    // Still only 10 words of room, so no surplus; deficit 5,120.
+    // Only 10 words of room are left, so the cut grants nothing again and
+    // the deficit stays 5,376.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 5120);
+    expect_value("minimum grant deficit 64", read_back[9], 5376);
+    expect_value("minimum grant level 64", model.carried_level(), 2816);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
