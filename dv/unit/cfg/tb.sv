@@ -43,6 +43,7 @@ module tb;
   localparam logic [11:0] RegFrame = 12'h034;
   localparam logic [11:0] RegRdData0 = 12'h040;
   localparam logic [11:0] RegResume = 12'h068;
+  localparam logic [11:0] RegLevel = 12'h06C;
   localparam logic [11:0] RegMapCycles = 12'h070;
   localparam logic [11:0] RegQuantum = 12'h074;
   localparam logic [11:0] RegLiveParam = 12'h078;
@@ -130,7 +131,8 @@ module tb;
   logic                                       map_complete = 1'b0;
   logic          [     CycleW-1:0]            done_cycle = '0;
   logic                                       quantum_valid = 1'b0;
-  logic          [      WordW-1:0]            quantum_first = '0;
+  logic          [   QuantumW-1:0]            quantum_first = '0;
+  logic          [   QuantumW-1:0]            level = '0;
   logic          [      SlotW-1:0]            resume = '0;
   logic                                       irq;
 
@@ -196,6 +198,7 @@ module tb;
       .done_cycle            (done_cycle),
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
+      .level                 (level),
       .resume                (resume),
       .turn_open             (1'b0),
       .round_unfinished      (1'b0),
@@ -1100,8 +1103,8 @@ module tb;
         12'h002,
         12'h038,
         12'h03C,
-        12'h06C,
         12'h090,
+        12'h0A4,
         12'h0FC,
         12'h130,
         12'h200,
@@ -1163,12 +1166,23 @@ module tb;
     end
     write_reg(RegMapCycles, 32'hFFFF_FFFF);
     expect_reg(RegMapCycles, {16'h0, 16'(last)});
-    quantum_first = 16'd777;
+    quantum_first = 24'h80_0309;
     quantum_valid = 1'b1;
     tick();
     quantum_valid = 1'b0;
-    quantum_first = 16'd1;
-    expect_reg(RegQuantum, 32'd777);
+    quantum_first = 24'd1;
+    expect_reg(RegQuantum, 32'h0080_0309);
+    write_reg(RegQuantum, 32'h0);
+    expect_reg(RegQuantum, 32'h0080_0309);
+
+    // LEVEL follows the carried level
+    expect_reg(RegLevel, 32'h0);
+    level = 24'hFF_FFFF;
+    expect_reg(RegLevel, 32'h00FF_FFFF);
+    write_reg(RegLevel, 32'h0);
+    expect_reg(RegLevel, 32'h00FF_FFFF);
+    level = 24'h5A_A5C3;
+    expect_reg(RegLevel, 32'h005A_A5C3);
   endtask
 
   task automatic test_events();

@@ -100,7 +100,8 @@ module tb;
   logic                                       map_complete = 1'b0;
   logic          [     CycleW-1:0]            done_cycle = '0;
   logic                                       quantum_valid = 1'b0;
-  logic          [      WordW-1:0]            quantum_first = '0;
+  logic          [   QuantumW-1:0]            quantum_first = '0;
+  logic          [   QuantumW-1:0]            level = '0;
   logic          [      SlotW-1:0]            resume = '0;
   logic                                       turn_open = 1'b0;
   logic                                       round_unfinished = 1'b0;
@@ -168,6 +169,7 @@ module tb;
       .done_cycle            (done_cycle),
       .quantum_valid         (quantum_valid),
       .quantum_first         (quantum_first),
+      .level                 (level),
       .resume                (resume),
       .turn_open             (turn_open),
       .round_unfinished      (round_unfinished),
@@ -562,11 +564,16 @@ module tb;
     expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_UNFINISHED", 1);
     expect_field("RESUME", hdr("OLV_REG_RESUME"), "OLV_RESUME_OPEN", 0);
     round_unfinished = 1'b0;
-    quantum_first = 16'd4321;
+    quantum_first = 24'hA5_4321;
     quantum_valid = 1'b1;
     tick();
     quantum_valid = 1'b0;
-    expect_field("QUANTUM", hdr("OLV_REG_QUANTUM"), "OLV_QUANTUM", 4321);
+    quantum_first = 24'd7;
+    expect_field("QUANTUM", hdr("OLV_REG_QUANTUM"), "OLV_QUANTUM", 24'hA5_4321);
+    level = 24'hC3_0F5A;
+    expect_field("LEVEL", hdr("OLV_REG_LEVEL"), "OLV_LEVEL", 24'hC3_0F5A);
+    level = 24'h00_0001;
+    expect_field("LEVEL", hdr("OLV_REG_LEVEL"), "OLV_LEVEL", 1);
     done_cycle   = 16'd1234;
     map_complete = 1'b1;
     tick();
