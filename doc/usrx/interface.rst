@@ -29,6 +29,8 @@ token_depth    32      PHY events waiting for the parser
 ploam_depth    4       PLOAMu messages waiting at the PLOAMu port
 buf_depth      512     words of the delay buffer
 ring_depth     8       decoded codewords waiting for readout
+counter_w      32      width of every global and per-ONU counter, which saturates at
+                       2^counter_w - 1
 ============== ======= ======================================================================
 
 Ports
@@ -431,7 +433,8 @@ Bit Cause
 Global counters
 ~~~~~~~~~~~~~~~
 
-Every counter is 32 bits wide, saturates at 2^32 - 1 and is cleared by reset and by CTRL bit 1.
+Every counter is ``counter_w`` bits wide (32 as shipped), saturates at 2^counter_w - 1 and is
+cleared by reset and by CTRL bit 1.
 A counter counts events in the cycles after its output transfer (report, record or frame beat),
 so a read sees every event at least four cycles older than its access phase. UNDESCRIBED and
 EXCESS_WORDS count events at the input, which pass the burst unit's matching stage first, so a
@@ -465,8 +468,9 @@ i  Name                  Counts
 Per-ONU counters
 ~~~~~~~~~~~~~~~~
 
-Each ONU-ID below ``num_onu`` has four 32-bit saturating counters, cleared by reset: symbols
-corrected, failed codewords, BIP errors and XGEM HEC failures. Each report with outcome ok, header
+Each ONU-ID below ``num_onu`` has four saturating counters of ``counter_w`` bits, cleared by
+reset: symbols corrected, failed codewords, BIP errors and XGEM HEC failures. Each report with
+outcome ok, header
 fail, ONU mismatch or truncated adds its ``br_symbols``, ``br_cw_failed``, ``br_bip_errors`` and
 ``br_hec_failures`` to the counters of its ONU-ID. Bursts of larger ONU-IDs are not counted per
 ONU.
