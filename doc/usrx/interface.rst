@@ -470,10 +470,9 @@ Per-ONU counters
 
 Each ONU-ID below ``num_onu`` has four saturating counters of ``counter_w`` bits, cleared by
 reset: symbols corrected, failed codewords, BIP errors and XGEM HEC failures. Each report with
-outcome ok, header
-fail, ONU mismatch or truncated adds its ``br_symbols``, ``br_cw_failed``, ``br_bip_errors`` and
-``br_hec_failures`` to the counters of its ONU-ID. Bursts of larger ONU-IDs are not counted per
-ONU.
+outcome ok, header fail, ONU mismatch or truncated adds its ``br_symbols``, ``br_cw_failed``,
+``br_bip_errors`` and ``br_hec_failures`` to the counters of its ONU-ID. Bursts of larger ONU-IDs
+are not counted per ONU.
 
 A write to ONU_SEL starts a read of the four counters of that ONU into the window registers 0x024
 to 0x030. The read is queued behind every update of a report emitted before the write's access
