@@ -5,8 +5,9 @@ The plan was reviewed before any RTL was written by reviewers who had only the r
 the plan, and who worked concrete cases through it. A second set of cases came later from a
 reading of the plan against the requirements. Each case below held against the plan; the fix is
 in the specification and the RTL, and the last column names the test or run that covers it. The
-last rows come from a code review of the first release and from the tests written for it.
-Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
+later rows come from a code review of the first release and from the tests written for it. The
+last eight come from the review of the surplus redesign of release 1.1 (the first five) and from
+the tests that measured it. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +204,7 @@ The other three were gaps in the specification, which now settles them.
      - The sweep that builds the weight sum also gathers the pending extras, and the quantum is
        sized from the room less them. The case where the minimum grant raises the quantum is
        still open (known issues).
-     - ``fairness_mixed`` (listed as known), ``sweep_basic`` unit test
+     - ``fairness_mixed``, ``sweep_basic`` unit test
    * - Immediate checks in the combinational grant, stage, fixed, assured and demand logic, and
        the reset synchronizer's checks, fired from a random start before reset.
      - low
@@ -215,3 +216,57 @@ The other three were gaps in the specification, which now settles them.
      - Seventeen assertions at the end of ``olv_dba`` cover the record, quiet and hint
        handshakes, the map pulses and counts, ports closed in reset and the interrupt.
      - every top-level test; each assertion was seen to fire on a planted break
+   * - 1,024 backlogged T-CONTs of weight 1, G = 16, maxima of 4 to 256 words in six groups and
+       16 unlimited: four rounds from zero reach 97.4%, and restarting from zero whenever the
+       carried level overshoots (rounding, a commit, a finishing round) brought the under-fill
+       back about every second map.
+     - high
+     - The first fresh round steps down from the carried level as well as up, the level is kept
+       through a finishing round, and the round restarts from zero only after reset or when no
+       T-CONT is left short at the level and the room does not suffice.
+     - ``surplus_level`` (steady population and a commit that changes a quarter of the T-CONTs)
+   * - Whole-word rounding lets a round ask for a few words more than the room, and a refused
+       grant of an unlimited T-CONT in the last slot left 336 words idle.
+     - high
+     - A candidate that does not fit is cut to what fits and granted if the record still passes
+       the minimum grant; the rest stays owed and the round stops unfinished. The start from
+       zero subtracts the carried deficits.
+     - ``surplus_cut``
+   * - With the minimum grant tested on each round's increment, later rounds offered one word to
+       T-CONTs already holding 26 and refused it, 376 words idle at weight 1 and 91.7% with
+       weights 1 to 16.
+     - high
+     - The minimum grant is tested on the T-CONT's record in the map.
+     - ``surplus_record`` (weights 1, and 1 to 16)
+   * - Extras reserved for 64 bursts whose T-CONTs all stay below the minimum grant kept 2,816
+       words out of every round.
+     - medium
+     - Extras count only for T-CONTs whose candidate passes the minimum grant, one flag per ONU.
+     - ``surplus_bursts``
+   * - A weight-1 T-CONT held below the minimum grant for seven frames sends no DBRu, and its
+       report aged out and zeroed its deficit.
+     - medium
+     - The deficit is kept while the T-CONT stays eligible, and the fixed sweep's report-age poll
+       keeps a held T-CONT's report fresh.
+     - ``surplus_aging``
+   * - A T-CONT whose maximum is below the minimum grant (maximum 10, 3 assured words, G = 16)
+       takes its whole maximum only every second frame, and zeroing its deficit at that grant
+       and at the later rounds' visits held it at 3.5 words a frame against a share of 5.6
+       (8.4 quanta over 64 frames).
+     - high
+     - A whole grant on a record below G keeps the rest of its allowance, up to one more such
+       grant, and a slot stopped by its demand or maximum keeps its deficit.
+     - ``fairness_mixed`` (sr and sr_small)
+   * - The step from the carried level summed whole-word candidates, so every short T-CONT's
+       rounding could overshoot the room by up to a word and nearly every pass was cut near the
+       end of the ring.
+     - medium
+     - The level's word sum is kept in 1/256 of a word, with each short T-CONT's fraction.
+     - ``fairness64``, ``sweep_basic`` unit test
+   * - A later round set aside extras for T-CONTs whose candidate passed at the quantum just run;
+       the next quantum was far smaller, they stayed held, and the room set aside stayed idle
+       (97.2% fill with weights 1 to 16).
+     - medium
+     - A later round sets extras aside only for T-CONTs whose deficit alone passes the minimum
+       grant; a burst that a held T-CONT opens is paid from the room, with a cut if it runs out.
+     - ``surplus_record 2``, ``surplus_bursts``
