@@ -476,7 +476,8 @@ ignored without error, except where a write is said to clear.
      - QUANTUM
      - RO
      - [23:0] quantum of the first fresh round of the latest pass, in 1/256 of a word per unit
-       of weight, 0 if none ran
+       of weight, 0 if none ran; a pass abandoned before its first fresh round starts leaves it
+       as it was
    * - 0x078
      - LIVE_PARAM
      - RO
