@@ -189,6 +189,12 @@ package sp_ref;
     return RuleFallback;
   endfunction
 
+  // A slot open after its visit has extras set aside for the next round when its candidate on its
+  // deficit alone passes the minimum-grant test
+  function automatic bit owes_next_round(input slot_t slot, input int unsigned min_grant);
+    return open_for_surplus(slot) && passes(slot, candidate(slot, slot.deficit), min_grant);
+  endfunction
+
   // Quantum of every fresh round after the first
   function automatic longint unsigned later_quantum(input longint unsigned room,
                                                     input longint unsigned extras,

@@ -618,17 +618,19 @@ module tb;
     longint unsigned next_weight;
     longint unsigned next_extras;
     bit open_turn;
+    bit drained;
     slot_t view;
     visit_t outcome;
 
     result = '{default: 0};
+    drained = 0;
     start = finish_round ? m_pointer : 0;
     next_weight = 0;
     next_extras = 0;
     foreach (onu_counted[onu]) onu_counted[onu] = 0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       if (aborted) break;
-      if (model_room == 0) begin
+      if (drained) begin
         result.stopped = 1;
         break;
       end
@@ -668,20 +670,17 @@ module tb;
         end
         result.cut = outcome.cut;
         if (outcome.cut) cut_leaves = min_grant + extras;
+
+        // The rounds end the moment a whole grant brings the room to 0
+        drained = outcome.open && outcome.alloc && !outcome.cut && model_room == 0;
         view = view_of(slot);
       end
 
-      // Sums for the next round: W over the slots still open, E over those whose candidate at
-      // this round's quantum passes the minimum-grant test
+      // Sums for the next round: W over the slots still open, E over those whose candidate on
+      // their deficit alone passes the minimum-grant test
       if (!result.cut && open_for_surplus(view)) begin
         next_weight += view.weight;
-        if (passes(
-                view,
-                candidate(
-                    view, allowance_at(view.deficit, view.weight, round_quantum)
-                ),
-                min_grant
-            )) begin
+        if (owes_next_round(view, min_grant)) begin
           next_extras =
               add_word(next_extras, owed_extras(slot, onu_open[tc_onu[slot]], onu_counted));
         end

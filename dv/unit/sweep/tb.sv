@@ -433,6 +433,7 @@ module tb;
     int cut_grants;
     int cut_empty;
     int cut_on_record;
+    int probe_drains;
     int level_passing;
     int level_short;
     int level_finish_slots;
@@ -838,13 +839,16 @@ module tb;
   // cut, or no room left), which ends the surplus rounds and leaves the round unfinished. A
   // finishing round passes over the slots below the resume pointer. The round also gathers the
   // sums of the next one: W over the slots still open, and E over those of them whose candidate
-  // at this round's quantum passes the minimum-grant test.
+  // on their deficit alone passes the minimum-grant test. The rounds end the moment a whole grant
+  // brings the room to 0, and a probe that does so does not end them.
   function automatic bit model_round(input bit probe_round, input bit finish_round,
                                      input longint unsigned round_quantum);
     bit turn;
+    bit drained;
     int first;
     int next_weight;
     int min_grant;
+    drained = 1'b0;
     first = finish_round ? m_resume : 0;
     next_weight = 0;
     min_grant = int'(sched.min_grant);
@@ -855,7 +859,7 @@ module tb;
       slot_t  view;
       visit_t result;
       bit     open_turn;
-      if (m_room == 0) begin
+      if (drained) begin
         reach.early_ends++;
         m_weight = next_weight;
         return 1'b0;
@@ -885,6 +889,8 @@ module tb;
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
+        drained = result.open && result.alloc && !result.cut && m_room == 0;
+        if (result.probe && result.alloc && m_room == 0) reach.probe_drains++;
 
         // The resume pointer moves past a grant, or onto a cut slot
         if (result.open && (result.alloc || result.cut)) begin
@@ -902,13 +908,7 @@ module tb;
       view = view_of(slot);
       if (sp_ref::open_for_surplus(view)) begin
         next_weight += int'(view.weight);
-        if (sp_ref::passes(
-                view,
-                sp_ref::candidate(
-                    view, sp_ref::allowance_at(view.deficit, view.weight, round_quantum)
-                ),
-                min_grant
-            )) begin
+        if (sp_ref::owes_next_round(view, min_grant)) begin
           if (!view.allocated) reach.extras_held++;
           join_extras(slot, slot < first);
         end
@@ -1755,7 +1755,8 @@ module tb;
     $display("reached: %0d held visits, %0d cuts with a grant, %0d without, %0d held slots %s",
              reach.held, reach.cut_grants, reach.cut_empty, reach.extras_held,
              "owing extras to the next round");
-    $display("reached: %0d cuts below G granted on a record of at least G", reach.cut_on_record);
+    $display("reached: %0d cuts below G granted on a record of at least G, %0d probes %s",
+             reach.cut_on_record, reach.probe_drains, "that took the last of the room");
     $display("reached: at the level, %0d candidates pass, %0d slots fall short, %0d %s, %0d %s",
              reach.level_passing, reach.level_short, reach.level_finish_slots,
              "slots at or past the resume pointer", reach.level_open_turns, "open turns");
@@ -1770,7 +1771,7 @@ module tb;
     if (test == "sweep_basic" && (reach.polls == 0 || reach.probes == 0 || reach.charges == 0 ||
         reach.later_rounds == 0 || reach.back_to_back == 0 || reach.open_turns == 0 ||
         reach.held == 0 || reach.level_passing == 0 || reach.level_short == 0 ||
-        reach.level_finish_slots == 0 || reach.extras_held == 0 || reach.extras_passed == 0 ||
+        reach.level_finish_slots == 0 || reach.extras_held == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 ||
         (HasHints && reach.hints_used == 0) || reach.extras_fresh == 0 ||
         reach.extras_same_onu == 0 || reach.extras_opened_later == 0 || reach.extras_ploam == 0))
@@ -1781,6 +1782,7 @@ module tb;
     $display("reached: first fresh rounds stepped up %0d, down %0d, kept at L %0d, %s %0d",
              rule_hits[0], rule_hits[1], rule_hits[2], "by the fallback", rule_hits[3]);
     if (test == "sweep_steady" && (rule_hits[0] == 0 || rule_hits[1] == 0 ||
+        reach.extras_passed == 0 ||
         reach.level_finish_slots == 0 || reach.level_short == 0 || reach.later_rounds == 0)) begin
       errors++;
       $error("sweep_steady missed a scenario");
