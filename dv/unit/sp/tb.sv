@@ -185,9 +185,10 @@ module tb;
   // Figures of the run
   int unsigned     latency_worst;
   int unsigned     latency_first_worst;
-  int unsigned     round_hist            [MaxRounds+1];
+  int unsigned     round_hist             [MaxRounds+1];
   int unsigned     skipped_passes;
   int unsigned     aborted_passes;
+  int unsigned     abandoned_before_fresh;
   int unsigned     cut_passes;
   int unsigned     drained_passes;
   int unsigned     open_turns;
@@ -197,8 +198,8 @@ module tb;
   int unsigned     finishing_only;
   int unsigned     fresh_after_finishing;
   int unsigned     passed_visits;
-  int unsigned     later_rounds          [  MaxRounds];
-  int unsigned     rule_hits             [          4];
+  int unsigned     later_rounds           [  MaxRounds];
+  int unsigned     rule_hits              [          4];
 
   function automatic longint unsigned expected_finish();
     return m_unfinished ? saturate(m_level + m_saved) : m_level;
@@ -867,6 +868,7 @@ module tb;
     bit finish_round;
     bit probe_round;
     bit fresh_seen;
+    bit skipped;
     bit more;
 
     seen_round_start = 0;
@@ -902,7 +904,8 @@ module tb;
 
     rounds = 0;
     fresh_seen = 0;
-    if (sums.shortfall || sums.room == 0) begin
+    skipped = sums.shortfall || sums.room == 0;
+    if (skipped) begin
       skipped_passes++;
       wait_for(seen_done, 1, StartWatchdog, "done of a skipped pass");
       checks++;
@@ -998,11 +1001,20 @@ module tb;
     repeat (aborted ? 40 : 2) tick();
     if (aborted) begin
       aborted_passes++;
-      checks++;
+      checks += 2;
       if (seen_done != 0) begin
         errors++;
         $error("done after abandon");
       end
+
+      // QUANTUM keeps its value when a pass that runs rounds is abandoned before its first fresh
+      // round starts
+      if (!skipped && !fresh_seen && seen_quantum != 0) begin
+        errors++;
+        $error("quantum reported as %0d by a pass abandoned before its first fresh round",
+               seen_quantum_first);
+      end
+      if (!fresh_seen) abandoned_before_fresh++;
     end else begin
       round_hist[rounds]++;
       checks++;
@@ -1036,8 +1048,9 @@ module tb;
   endtask
 
   function automatic void report_control(input string label);
-    $display("%s: skipped %0d, abandoned %0d, ended by a cut %0d, by the room %0d", label,
-             skipped_passes, aborted_passes, cut_passes, drained_passes);
+    $display("%s: skipped %0d, abandoned %0d (%0d before the first fresh round), %s %0d, %s %0d",
+             label, skipped_passes, aborted_passes, abandoned_before_fresh, "ended by a cut",
+             cut_passes, "by the room", drained_passes);
     $display("%s: finishing rounds %0d (%0d alone, %0d followed by a fresh round)", label,
              finishing_rounds, finishing_only, fresh_after_finishing);
     foreach (round_hist[count]) begin
@@ -1426,6 +1439,7 @@ module tb;
     latency_first_worst = 0;
     skipped_passes = 0;
     aborted_passes = 0;
+    abandoned_before_fresh = 0;
     cut_passes = 0;
     drained_passes = 0;
     open_turns = 0;
