@@ -729,8 +729,9 @@ the T-CONT's record in the map, not on the increment of one round.
   maximum has stopped keeps what it is owed, which the rules above bound by a fraction of a
   word, a grant held below G, or what a cut left of one round's allowance.
 
-The surplus rounds also end the moment a whole grant brings R to 0. The round then in progress is
-unfinished unless that happened at slot N-1, with P on the slot after the last allocation. A cut
+The surplus rounds also end the moment a whole grant or a probe brings R to 0. The round then in
+progress is unfinished unless that happened at slot N-1, with P on the slot after the last
+allocation. A cut
 always leaves its round unfinished, at slot N-1 too. The turn is open from a cut until the
 finishing round visits the slot.
 
@@ -838,7 +839,9 @@ maximum stops below that level gets exactly what it can take. One quantum of a T
 larger of its weight times the largest round quantum of the frames measured and G, since a record
 below G is held back. Over 64 overloaded frames of a steady population every T-CONT stays within
 one quantum of its share, and every map from the second of such a population grants at least 99%
-of the words not spent on overhead or quiet windows, whatever the weights and maxima.
+of the words not spent on overhead or quiet windows, whatever the weights and maxima, as long as
+the minimum grant plus one burst's extras is below 1% of the room. A cut can leave that much
+unused, so a larger minimum grant lowers the bound by as much.
 
 The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
 round is shown in QUANTUM and the level L in LEVEL.
