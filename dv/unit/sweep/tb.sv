@@ -840,7 +840,7 @@ module tb;
   // finishing round passes over the slots below the resume pointer. The round also gathers the
   // sums of the next one: W over the slots still open, and E over those of them whose candidate
   // on their deficit alone passes the minimum-grant test. The rounds end the moment a whole grant
-  // brings the room to 0, and a probe that does so does not end them.
+  // or a probe brings the room to 0.
   function automatic bit model_round(input bit probe_round, input bit finish_round,
                                      input longint unsigned round_quantum);
     bit turn;
@@ -889,7 +889,7 @@ module tb;
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
-        drained = result.open && result.alloc && !result.cut && m_room == 0;
+        drained = result.alloc && !result.cut && m_room == 0;
         if (result.probe && result.alloc && m_room == 0) reach.probe_drains++;
 
         // The resume pointer moves past a grant, or onto a cut slot
