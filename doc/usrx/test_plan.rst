@@ -232,6 +232,13 @@ Tests
      - descriptors far ahead of a late line, with the queue full
    * - ``review_*``
      - the cases of the design review, each named in its table
+   * - ``review_record_bound``
+     - bursts of one descriptor 7 cycles apart, each cut after its header word, behind FEC bursts
+       in error whose zero-grant allocations stall the parser, with lost events in the gaps,
+       minimum bursts of seven zero-grant allocations mixed in and ``pl_ready`` held low. Besides
+       the model's checks, it reads the high-water mark of the delay buffer's codeword-record
+       FIFO, as ``review_u1`` reads the buffer's, and fails when it passes the architecture's
+       bound (19 records in the small build, 43 at the shipped sizes). It runs at both sizes.
    * - ``random``, ``random_short``
      - random traffic with every fault, ``pl_ready`` in phases and descriptors pushed with gaps
    * - ``reset_mid_burst``, ``reset_mid_traffic``, ``reset_first_cycle``

@@ -753,6 +753,106 @@ task automatic test_review_mismatch_cut();
             ));
 endtask
 
+// Record FIFO of the delay buffer. The architecture bounds it by counting the bursts that can own
+// records: desc_depth + 1 of them, one short record each, and buf_depth / 54 + 1 full ones.
+function automatic int record_bound();
+  return int'(TbConfig.desc_depth) + 1 + int'(TbConfig.buf_depth) / DataPerCw + 1;
+endfunction
+
+// FEC burst in error whose zero-grant allocations come ahead of its data, so that the parser
+// stalls while the buffer reads the burst out
+function automatic usrx_plan stalling_burst(int data_words, int zero_allocs, bit ploam);
+  int grants[$];
+  bit dbru[$];
+  usrx_plan plan;
+  repeat (zero_allocs) begin
+    grants.push_back(0);
+    dbru.push_back($urandom_range(1, 0));
+  end
+  grants.push_back(data_words - 2 - (ploam ? MessageWords : 0));
+  dbru.push_back(1);
+  plan = env.builder.burst(random_onu(), 1, ploam, grants, dbru);
+  env.builder.seal(plan);
+  for (int c = 0; c < env.builder.codewords(plan); c++)
+  env.builder.symbol_errors(plan, c, 16, 0, c % 2);
+  return plan;
+endfunction
+
+// A stalling burst, then bursts of one descriptor 7 cycles apart, each cut after its header word.
+// Every lost_every-th gap holds a lost event, which makes the cut, and every received_every-th
+// burst of the train is a minimum burst with zero-grant allocations, received whole.
+task automatic record_round(int data_words, int block_zero, int lost_every, int received_every);
+  usrx_plan plan;
+  int next_gap = MinStartGap;
+  int lost_gap;
+
+  plan = add(stalling_burst(data_words, block_zero, 1), 0);
+  plan.gap = 80;
+
+  for (int i = 0; i < 3 * int'(TbConfig.desc_depth); i++) begin
+    if (received_every > 0 && i % received_every == received_every - 1) begin
+      plan = add(stalling_burst(2, 6, 0), 0);
+      plan.gap = next_gap;
+      next_gap = MinStartGap;
+      continue;
+    end
+
+    // The header word alone, with a PLOAMu message of which no word arrives
+    plan = add(env.builder.burst(random_onu(), 1, i % 3 == 0, '{$urandom_range(40, 0)}, '{1}));
+    plan.send_words = 1;
+    plan.gap = next_gap;
+    next_gap = MinStartGap;
+
+    // The lost event takes one of the idle cycles 2 to 5 after the word, so the next start still
+    // comes 7 cycles after it
+    if (lost_every > 0 && i % lost_every == lost_every - 1) begin
+      lost_gap = $urandom_range(4, 1);
+      plan = add(env.builder.burst(random_onu(), 1, 0, '{$urandom_range(40, 0)}, '{1}));
+      plan.kind = EventLost;
+      plan.gap = lost_gap;
+      next_gap = MinStartGap - 1 - lost_gap;
+    end
+  end
+
+  plan = add(stalling_burst(DataPerCw, 6, 1), 0);
+  plan.gap = next_gap;
+endtask
+
+task automatic test_review_record_bound();
+  int bound = record_bound();
+  int data_words[4] = '{DataPerCw, DataPerCw + 9, 2 * DataPerCw, 8 * DataPerCw};
+  int high_water;
+  env.check(bound == int'(usrx_record_depth(TbConfig.desc_depth, TbConfig.buf_depth)), $sformatf(
+            "record bound %0d, the package sizes the FIFO for %0d",
+            bound,
+            usrx_record_depth(
+                TbConfig.desc_depth, TbConfig.buf_depth
+            )
+            ));
+
+  // Held low, so every PLOAMu message after the first few is dropped
+  env.ready_percent = 0;
+
+  // Plain cut trains behind stalls of none, 6 and half the descriptor queue, then trains with a
+  // lost event in every gap and with minimum bursts and lost events mixed in
+  foreach (data_words[i]) begin
+    record_round(data_words[i], 0, 0, 0);
+    record_round(data_words[i], 6, 0, 0);
+    record_round(data_words[i], int'(TbConfig.desc_depth) / 2, 0, 0);
+    record_round(data_words[i], 6, 1, 0);
+    record_round(data_words[i], 6, 2, 5);
+  end
+  run_and_check();
+
+  high_water = record_high_water();
+  figure("record_high_water", $sformatf("%0d of %0d", high_water, bound));
+  figure("buffer_high_water", $sformatf("%0d of %0d", buffer_high_water(), TbConfig.buf_depth));
+  figure("line_stalls", $sformatf("%0d max %0d", env.stalls, env.max_stall));
+  figure("ploam", $sformatf("%0d stored, %0d dropped", env.ploam_matched, env.ploam_dropped_seen));
+  env.check(env.ploam_dropped_seen > 0, "record bound: no PLOAMu message was dropped");
+  env.check(high_water <= bound, "record FIFO high-water mark above its bound");
+endtask
+
 // ---------------------------------------------------------------------------
 // Random traffic
 // ---------------------------------------------------------------------------
@@ -1739,6 +1839,7 @@ task automatic run_test(string name);
     "review_token_storm": test_review_token_storm();
     "review_bip_cut": test_review_bip_cut();
     "review_mismatch_cut": test_review_mismatch_cut();
+    "review_record_bound": test_review_record_bound();
     "random": test_random(2000);
     "random_short": test_random(300);
     "reset_mid_burst": test_reset_mid_burst();

@@ -274,6 +274,11 @@ module tb;
     return int'(dut.u_buf.occupancy_high);
   endfunction
 
+  // Most codeword records the delay buffer has held since reset
+  function automatic int record_high_water();
+    return int'(dut.u_buf.entry_high);
+  endfunction
+
   `include "olv_usrx_tests.svh"
 
   initial begin
