@@ -217,6 +217,7 @@ this block; synthesis reports its cell count.
 | Solver time per codeword | 16 cycles or fewer | 16 cycles, every gap between back-to-back codewords | `make test BLOCK=usrx VARIANT=unit:dv/usrx/unit/kes/tb.f TEST=throughput ARGS=+TEST=throughput` |
 | Search time per codeword of L words | ceil(L / 2) cycles | 31 cycles for 62 words, 5 for 9 words | `make test BLOCK=usrx VARIANT=unit:dv/usrx/unit/chien/tb.f TEST=throughput ARGS=+TEST=throughput` |
 | Delay buffer high-water mark | within its 512 words | 104 words | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
+| Delay buffer codeword records, one-word cuts every 7 cycles behind parser stalls | within the architecture's bound of 43 | 17 records | `make test BLOCK=usrx VARIANT=usrx TEST=review_record_bound` |
 | Decoding latency, start word to the burst's first XGEM beat | none set | 131 cycles (70 from the end of the first codeword) | `make test BLOCK=usrx VARIANT=usrx TEST=latency` |
 | Standard cells, RAM macros excluded | reported | 93,636 (three macros) | `make synth BLOCK=usrx` |
 | Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +306.4 ps | `make synth BLOCK=usrx` |
