@@ -1,5 +1,4 @@
-// Formal harness of the burst unit, delay buffer and FS parser at small sizes, fed free
-// descriptors and a free line that keeps the PHY adaptation's event rules
+// Formal harness of the burst unit, delay buffer and FS parser on free descriptors and line words
 
 module record_formal
   import olv_usrx_pkg::*;
