@@ -690,7 +690,8 @@ anything else: its first round visits only the slots from the resume pointer P t
 quantum of the unfinished round. Slots below P are passed over in that round (no grant, no change
 to their deficit). Fresh rounds follow. Round r+1 runs when round r reached slot N-1 and ended
 with W above 0 and R above 0, and at most four rounds run in a pass, a finishing round included.
-So each round, whichever pass it ends in, gives every slot exactly one visit at its quantum.
+So each round, whichever pass it ends in, gives every slot one visit at its quantum (the one
+exception, a probe that takes the last of the room, is given below).
 
 Grants of one visit
 ^^^^^^^^^^^^^^^^^^^
@@ -730,8 +731,9 @@ the T-CONT's record in the map, not on the increment of one round.
   word, a grant held below G, or what a cut left of one round's allowance.
 
 The surplus rounds also end the moment a whole grant or a probe brings R to 0. The round then in
-progress is unfinished unless that happened at slot N-1, with P on the slot after the last
-allocation. A cut
+progress is unfinished unless that happened at slot N-1, with P where the last grant left it. A
+probe does not move P, so when a probe takes the last of the room, a slot held between that grant
+and the probe is visited again by the finishing round. A cut
 always leaves its round unfinished, at slot N-1 too. The turn is open from a cut until the
 finishing round visits the slot.
 
