@@ -18,8 +18,8 @@ are marked there as known and named here.
        covers the longest codeword of its word stream with its worst stall. The check that no
        unread word is overwritten stops at depth 20 and in-order release at depth 17, because every
        further step roughly doubled their time. The ring first wraps near step 20, so a nearly full
-       ring lies outside both bounds. PDR gave no answer on the overwrite check within six minutes
-       on a busy machine.
+       ring lies outside both bounds. PDR gave no answer on the overwrite check within 15 minutes
+       of CPU time.
    * - The status-record proof is bounded and sees FEC-off bursts only
      - ``dv/usrx/formal/record`` checks one record per descriptor, in order, through the burst
        unit, delay buffer and parser to depth 20 at 4 descriptors. FEC codewords would wait on the

@@ -11,7 +11,7 @@
 # space: the occupancy counts exactly the unread words, a write never lands on an unread word, a
 #   read always takes one and never shares the row being written, and the descriptor and output
 #   FIFOs never overflow. Bounded, depth 20: each further step roughly doubled the time, so this
-#   bound falls short of the 38 above. PDR gave no answer within six minutes on a busy machine.
+#   bound falls short of the 38 above. PDR gave no answer within 15 minutes of CPU time.
 # head: pop only while done with a valid top, free only while done, never both, and the top
 #   pattern is XORed into exactly the word whose index it names, which is then popped or freed.
 #   Bounded, depth 38.
