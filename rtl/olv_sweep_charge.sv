@@ -5,8 +5,10 @@
 // does not depend on the room. The charge step then takes the slot in that register over two
 // cycles: the first picks the extras from the burst-open bit and the PLOAMu query and sets the
 // room after them against the offer, the second only chooses the grant, moves the room and links
-// the slot into its ONU's burst list. The write-back stage behind them (olv_sweep_write) holds
-// the state and ONU writes until olv_sweep has granted both.
+// the slot into its ONU's burst list. A write-back stage behind them builds the new state lane and
+// holds it, with the ONU write, until olv_sweep has both granted. That stage also shows the slot
+// to the sums of the sweep, which return the counted flags the ONU write leaves for a burst that is
+// still closed.
 
 module olv_sweep_charge
   import olv_pkg::*;
@@ -142,6 +144,28 @@ module olv_sweep_charge
   } charge_stage_t;
 
   typedef struct packed {
+    logic [SlotW-1:0]    slot;
+    logic [OnuW-1:0]     onu;
+    tc_conf_t            conf;
+    tc_state_t           state;
+    logic                eligible;
+    logic                alloc;
+    logic [WordW-1:0]    data;
+    logic                link;
+    logic [SlotW-1:0]    next;
+    onu_conf_t           onu_shadow;
+    onu_conf_t           onu_live;
+    onu_list_t           list;
+    logic                mark;
+    logic                counted;
+    logic                counted_level;
+    logic [TcLanes-1:0]  lanes;
+    logic                again;
+    logic [ExtrasW-1:0]  extras;
+    logic [DeficitW-1:0] product;
+  } post_stage_t;
+
+  typedef struct packed {
     logic            valid;
     logic [OnuW-1:0] onu;
     onu_list_t       list;
@@ -186,14 +210,17 @@ module olv_sweep_charge
   logic                            link;
   logic                            clear;
   logic                            mark;
+  tc_state_t                       state_new;
   onu_list_t                       list_new;
   link_entry_t   [LinkHistory-1:0] history;
 
   // Write-back stage
-  sweep_post_t                     post_d;
-  logic                            link_flags;
+  post_stage_t                     post_d;
+  post_stage_t                     post_q;
+  logic                            post_valid;
+  logic                            post_link;
   logic                            post_free;
-  logic                            post_busy;
+  logic                            post_leave;
 
   function automatic logic [OnuIndexW-1:0] onu_index(input logic [OnuW-1:0] onu);
     return onu[OnuIndexW-1:0];
@@ -440,6 +467,7 @@ module olv_sweep_charge
 
   // A write-back leaves the stage in the cycle after its grants, which keeps the SRAM grants off
   // the path into the queues upstream
+  assign post_free = !post_valid && !post_link;
   assign fire = charge_valid && post_free;
   assign link = alloc && offer_q.first;
 
@@ -503,48 +531,79 @@ module olv_sweep_charge
   end
 
   // Charge step, write-back: the state add sits one cycle behind the room so that it stays off
-  // the room loop
-  olv_sweep_write u_write (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .mode               (mode),
-      .abandon            (abandon),
-      .sweep_tag          (sweep_tag),
-      .fire               (fire),
-      .post_d             (post_d),
-      .post_list          (link || clear || mark),
-      .free               (post_free),
-      .busy               (post_busy),
-      .wr_valid           (wr_valid),
-      .wr_done            (wr_done),
-      .wr_slot            (wr_slot),
-      .wr_lanes           (wr_lanes),
-      .wr_state           (wr_state),
-      .link_valid         (link_valid),
-      .link_done          (link_done),
-      .link_onu           (link_onu),
-      .link_shadow        (link_shadow),
-      .link_live          (link_live),
-      .link_list          (link_list),
-      .link_flags         (link_flags),
-      .visit_take         (visit_take),
-      .visit_leave        (visit_leave),
-      .visit_onu          (visit_onu),
-      .visit_conf         (visit_conf),
-      .visit_state        (visit_state),
-      .visit_eligible     (visit_eligible),
-      .visit_again        (visit_again),
-      .visit_extras       (visit_extras),
-      .visit_product      (visit_product),
-      .visit_counted      (visit_counted),
-      .visit_counted_level(visit_counted_level),
-      .visit_mark         (visit_mark),
-      .mark_counted       (mark_counted),
-      .mark_counted_level (mark_counted_level)
-  );
+  // the room loop. The state write and the list write are granted apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_valid <= 1'b0;
+      post_link  <= 1'b0;
+    end else if (abandon) begin
+      post_valid <= 1'b0;
+      post_link  <= 1'b0;
+    end else if (fire) begin
+      post_valid <= 1'b1;
+      post_link  <= link || clear || mark;
+    end else begin
+      if (wr_done) post_valid <= 1'b0;
+      if (link_done) post_link <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      post_q <= post_d;
+    end
+  end
+
+  always_comb begin
+    state_new = post_q.state;
+    if (post_q.alloc) begin
+      state_new.alloc = 1'b1;
+      state_new.poll_age = '0;
+      if (mode == SweepFixed) begin
+        state_new.grant_fixed = post_q.data;
+        state_new.alloc_fixed = 1'b1;
+      end
+    end
+    if (post_q.link) begin
+      state_new.next = post_q.next;
+    end
+  end
+
+  assign wr_valid = post_valid;
+  assign wr_slot = post_q.slot;
+  assign wr_lanes = post_q.lanes;
+  assign wr_state = state_new;
+  assign link_valid = post_link;
+  assign link_onu = post_q.onu;
+  assign link_shadow = post_q.onu_shadow;
+  assign link_live = post_q.onu_live;
+
+  always_comb begin
+    link_list = post_q.list;
+    if (post_q.mark) begin
+      link_list.counted_sweep = mark_counted ? sweep_tag : '0;
+      link_list.counted_level = mark_counted_level;
+    end
+  end
 
   assign ploam_charge = fire && link && charge_q.ploam;
-  assign ploam_fixed  = (mode == SweepFixed);
+  assign ploam_fixed = (mode == SweepFixed);
+
+  // A written slot goes on to the sums of the assured sweep and the rounds
+  assign post_leave = (post_valid || post_link) && (!post_valid || wr_done) &&
+      (!post_link || link_done);
+  assign visit_take = wr_done && !abandon && (mode != SweepFixed);
+  assign visit_leave = post_leave && !abandon;
+  assign visit_onu = post_q.onu;
+  assign visit_conf = post_q.conf;
+  assign visit_state = state_new;
+  assign visit_eligible = post_q.eligible;
+  assign visit_again = post_q.again;
+  assign visit_extras = post_q.extras;
+  assign visit_product = post_q.product;
+  assign visit_counted = post_q.counted;
+  assign visit_counted_level = post_q.counted_level;
+  assign visit_mark = post_q.mark;
 
   // Room, burst bits and shortfall. Every allocation that does not fit whole takes the room to 0.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -626,7 +685,7 @@ module olv_sweep_charge
       .round_over   (round_over)
   );
 
-  assign busy = offer_valid || charge_valid || post_busy;
+  assign busy = offer_valid || charge_valid || post_valid || post_link;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -714,8 +773,9 @@ module olv_sweep_charge
 
   // Flag writes leave the heads alone and find the burst still closed
   olv_sweep_charge_flags_closed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) link_flags |-> !open_vec[onu_index(
-      link_onu
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid && (post_q.mark || !post_q.link) |-> !open_vec[onu_index(
+      post_q.onu
   )]);
 
   olv_sweep_charge_flag_write_a :
@@ -748,6 +808,15 @@ module olv_sweep_charge
   assert property (@(posedge clk) disable iff (!rst_n)
       offer_take && offer_skip |-> mode == SweepSurplus);
 
+  olv_sweep_charge_write_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (post_valid && !wr_done || post_link && !link_done) && !abandon |=> $stable(
+      post_q
+  ));
+
+  olv_sweep_charge_done_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!wr_done || post_valid) && (!link_done || post_link));
 `endif
 
 endmodule

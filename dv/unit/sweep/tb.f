@@ -15,7 +15,6 @@ rtl/olv_gp_fixed.sv
 rtl/olv_gp_assured.sv
 rtl/olv_sweep_fifo.sv
 rtl/olv_sweep_round.sv
-rtl/olv_sweep_write.sv
 rtl/olv_sweep_charge.sv
 rtl/olv_sweep_sums.sv
 rtl/olv_sweep_weigh.sv
