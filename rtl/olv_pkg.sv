@@ -332,29 +332,6 @@ package olv_pkg;
     logic                cut;
   } sp_grant_t;
 
-  // Slot in the sweep engine's write-back stage, with its new state and list words
-  typedef struct packed {
-    logic [SlotW-1:0]    slot;
-    logic [OnuW-1:0]     onu;
-    tc_conf_t            conf;
-    tc_state_t           state;
-    logic                eligible;
-    logic                alloc;
-    logic [WordW-1:0]    data;
-    logic                link;
-    logic [SlotW-1:0]    next;
-    onu_conf_t           onu_shadow;
-    onu_conf_t           onu_live;
-    onu_list_t           list;
-    logic                mark;
-    logic                counted;
-    logic                counted_level;
-    logic [TcLanes-1:0]  lanes;
-    logic                again;
-    logic [WordW:0]      extras;
-    logic [DeficitW-1:0] product;
-  } sweep_post_t;
-
   // Error and event pulses counted by the configuration unit
   typedef struct packed {
     logic drop_crc;
