@@ -548,8 +548,20 @@ module olv_usrx_ctl
   olv_usrx_ctl_port_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && issue));
 
+  // Waits for the first clock edge in reset. A run started from random register contents with
+  // rst_n already low sees no falling edge, so the flops take their reset values only at that edge.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   olv_usrx_ctl_no_apb_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pready);
 `endif
 
 endmodule
