@@ -116,6 +116,7 @@ module tb;
   logic                     wide_out_failed;
   header_t                  wide_original;
   logic                     wide_small;
+  logic                     wide_triple;
 
   logic                     narrow_valid;
   logic        [Narrow-1:0] narrow_header;
@@ -125,6 +126,7 @@ module tb;
   logic                     narrow_out_failed;
   header_t                  narrow_original;
   logic                     narrow_small;
+  logic                     narrow_triple;
 
   sent_t                    wide_sent              [$];
   sent_t                    narrow_sent            [$];
@@ -262,6 +264,7 @@ module tb;
     wide_header   = original ^ pattern;
     wide_original = original;
     wide_small    = $countones(pattern) <= 2;
+    wide_triple   = $countones(pattern) == 3;
     wide_sent.push_back('{original ^ pattern, original, $countones(pattern), cycle});
   endtask
 
@@ -279,6 +282,7 @@ module tb;
     narrow_header   = received[Narrow-1:0];
     narrow_original = original;
     narrow_small    = $countones(pattern) <= 2;
+    narrow_triple   = $countones(pattern) == 3;
     narrow_sent.push_back('{received, original, $countones(pattern), cycle});
   endtask
 
@@ -313,19 +317,41 @@ module tb;
     end
   endtask
 
-  // Concurrent form of the correction property
+  // Concurrent forms of the correction and three-flip properties
   olv_hec_wide_small_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wide_valid && wide_small |-> ##(HecLatency)
-                   wide_out_valid && !wide_out_failed && wide_out_header == $past(
+                   wide_out_valid && !wide_out_failed &&
+                   wide_out_header == $past(
       wide_original, HecLatency
+  ) && wide_out_corrected == $past(
+      wide_header != wide_original, HecLatency
   ));
 
   olv_hec_narrow_small_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    narrow_valid && narrow_small |-> ##(HecLatency)
-                   narrow_out_valid && !narrow_out_failed && narrow_out_header == $past(
+                   narrow_out_valid && !narrow_out_failed &&
+                   narrow_out_header == $past(
       narrow_original[Narrow-1:0], HecLatency
+  ) && narrow_out_corrected == $past(
+      narrow_header != narrow_original[Narrow-1:0], HecLatency
+  ));
+
+  olv_hec_wide_triple_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wide_valid && wide_triple |-> ##(HecLatency)
+                   wide_out_valid && wide_out_failed && !wide_out_corrected &&
+                   wide_out_header == $past(
+      wide_header, HecLatency
+  ));
+
+  olv_hec_narrow_triple_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   narrow_valid && narrow_triple |-> ##(HecLatency)
+                   narrow_out_valid && narrow_out_failed && !narrow_out_corrected &&
+                   narrow_out_header == $past(
+      narrow_header, HecLatency
   ));
 
   // Watchdog
@@ -346,10 +372,12 @@ module tb;
     wide_header = '0;
     wide_original = '0;
     wide_small = 1'b0;
+    wide_triple = 1'b0;
     narrow_valid = 1'b0;
     narrow_header = '0;
     narrow_original = '0;
     narrow_small = 1'b0;
+    narrow_triple = 1'b0;
 
     build_table(Wide);
     build_table(Narrow);
