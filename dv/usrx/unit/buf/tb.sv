@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned Random = 32'hffff_ffff;
   localparam int unsigned MinGap = 6;
   localparam int unsigned OutBeats = 4;
+  localparam int unsigned RingDepth = 4096;
 
   // Outcome of a FEC codeword
   localparam int unsigned ForceNone = 0;
@@ -100,6 +101,11 @@ module tb;
   int unsigned next_id;
   codeword_c last_codeword;
 
+  // Expected beats by arrival, for the concurrent in-order check
+  usrx_data_t expected_ring[RingDepth];
+  int unsigned items_in;
+  int unsigned items_out;
+
   // Tallies
   int unsigned beats;
   int unsigned markers;
@@ -180,6 +186,7 @@ module tb;
           else markers++;
         end
         beats++;
+        items_out <= items_out + 1;
       end
       if (data_valid && !data_ready) stalled_cycles++;
 
@@ -207,6 +214,13 @@ module tb;
     word_valid = 1'b1;
     word_in = word;
     if (word.has_data && !word.parity) stored_sent++;
+  endtask
+
+  task automatic expect_beat(input expected_t item);
+    check(items_in - items_out < RingDepth, "expected beats overran their ring");
+    expected.push_back(item);
+    expected_ring[items_in%RingDepth] = item.beat;
+    items_in++;
   endtask
 
   // Outcome and error stack of a FEC codeword of `data_count` data words
@@ -360,7 +374,7 @@ module tb;
           end
           if (pattern != 0) corrected_words++;
           if (item.beat.err) damaged_words++;
-          expected.push_back(item);
+          expect_beat(item);
           data_seen++;
         end
       end
@@ -391,9 +405,15 @@ module tb;
       item.beat.burst_last = 1'b1;
       item.beat.cut = 1'b1;
       item.codeword = null;
-      expected.push_back(item);
+      expect_beat(item);
     end
   endtask
+
+  // Every beat leaves in arrival order, each once, as the search side corrected it
+  olv_buf_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_valid && data_ready |->
+                   items_out != items_in && data_out == expected_ring[items_out % RingDepth]);
 
   // Hold the next burst back while the buffer could not take it
   task automatic wait_for_room(input int unsigned words);
@@ -533,6 +553,8 @@ module tb;
     stream_last = 0;
     undecoded_codewords = 0;
     near_full_stalls = 0;
+    items_in = 0;
+    items_out = 0;
     ready_percent = 100;
     ready_pulse = Never;
     rst_n = 1'b0;
