@@ -300,4 +300,40 @@ module tb;
     $finish;
   end
 
+  // Status records against the descriptors taken, by number. At most desc_depth descriptors wait
+  // in the receiver and a few more records are on their way out, so the ring has room to spare.
+  localparam int unsigned TakenDepth = 2 * TbConfig.desc_depth + 8;
+
+  logic        [AllocW-1:0] taken_alloc_id    [TakenDepth];
+  logic        [FrameW-1:0] taken_frame       [TakenDepth];
+  int unsigned              descriptors_taken;
+  int unsigned              records_given;
+
+  always @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      descriptors_taken <= 0;
+      records_given     <= 0;
+    end else begin
+      if (vif.desc_valid && vif.desc_ready) begin
+        taken_alloc_id[descriptors_taken%TakenDepth] <= vif.desc.alloc_id;
+        taken_frame[descriptors_taken%TakenDepth]    <= vif.desc.frame;
+        descriptors_taken                            <= descriptors_taken + 1;
+      end
+      if (vif.st_valid) begin
+        records_given <= records_given + 1;
+      end
+    end
+  end
+
+  // The k-th record names the k-th descriptor taken, and none comes without one
+  olv_usrx_record_order_a :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+                   vif.st_valid |-> records_given != descriptors_taken &&
+                   vif.st.alloc_id == taken_alloc_id[records_given % TakenDepth] &&
+                   vif.st.frame == taken_frame[records_given % TakenDepth]);
+
+  olv_usrx_record_ring_a :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+                   descriptors_taken - records_given <= TakenDepth);
+
 endmodule
