@@ -24,14 +24,19 @@ are marked there as known and named here.
      - ``dv/usrx/formal/record`` checks one record per descriptor, in order, through the burst
        unit, delay buffer and parser to depth 20 at 4 descriptors. FEC codewords would wait on the
        decoder, which the harness leaves out.
-   * - Some proved properties have no concurrent form in simulation
-     - The header decoder's three-flip case, the status-record numbering and the delay buffer's
-       in-order release are checked by the proofs and by the testbenches' scoreboards only. The
-       other properties have concurrent forms: ``olv_hec_wide_small_a`` and
-       ``olv_hec_narrow_small_a`` in the header decoder's unit test, ``olv_usrx_fifo_order_a``,
-       ``olv_usrx_fs_desc_record_a`` and ``olv_usrx_fs_record_desc_a`` for the records, and the
-       delay buffer's own assertions (``olv_rs_buf_no_overwrite_a``, ``olv_rs_buf_ring_a``,
-       ``olv_rs_buf_pop_top_a`` and the others).
+   * - Some proved properties are checked concurrently by a testbench, not by the RTL
+     - The concurrent forms of four proved properties need the testbench's own knowledge, so they
+       run only under that testbench. The header decoder's unit test knows how many bits it flipped
+       (``olv_hec_wide_small_a``, ``olv_hec_narrow_small_a``, ``olv_hec_wide_triple_a`` and
+       ``olv_hec_narrow_triple_a``), and the delay buffer's unit test knows the search results
+       (``olv_buf_order_a``). The status-record numbering is checked at the top level's ports
+       (``olv_usrx_record_order_a``), because the descriptors enter the burst unit and the records
+       leave the delineation. The top-level tests therefore check the buffer's in-order release and
+       the decoder's flip cases through the scoreboard only. The other properties are asserted in
+       the RTL: ``olv_usrx_fifo_order_a``, ``olv_usrx_fs_desc_record_a`` and
+       ``olv_usrx_fs_record_desc_a`` for the records, and the delay buffer's own assertions
+       (``olv_rs_buf_no_overwrite_a``, ``olv_rs_buf_ring_a``, ``olv_rs_buf_pop_top_a`` and the
+       others).
    * - A failing bounded check of the delay buffer or status records ends without a trace
      - When ``abc bmc3`` finds a counterexample in these harnesses, the proof tool's conversion
        of the trace stops on an internal error, so the job ends as ERROR (still a failure). The
