@@ -29,10 +29,12 @@ Units
      - allocation-status intake (blind writes), and ``olv_rpt_demand``, the demand update used
        by the fixed sweep
    * - ``olv_sweep``
-     - the sweep engine: slot sequencing, T-CONT and ONU fetch, and ``olv_sweep_charge`` (room
-       and charging, burst opening, list linking and write-back, with the fixed and assured steps
-       ``olv_gp_fixed`` and ``olv_gp_assured``), and ``olv_sweep_sums``, which gathers the sums
-       that size the next surplus round
+     - the sweep engine: slot sequencing, T-CONT and ONU fetch, ``olv_sweep_weigh`` (the weight
+       times quantum or level product of each slot), ``olv_sweep_charge`` (room and charging,
+       burst opening, list linking and write-back, with the fixed and assured steps
+       ``olv_gp_fixed`` and ``olv_gp_assured``), ``olv_sweep_round`` (resume pointer and the end
+       of a round), and ``olv_sweep_sums``, which gathers the sums that size the next surplus
+       round
    * - ``olv_sp``
      - surplus round control, the quantum divider ``olv_sp_div``, and the per-slot DRR steps
        ``olv_sp_stage`` and ``olv_sp_grant`` that the sweep engine calls
