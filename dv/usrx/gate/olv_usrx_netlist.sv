@@ -95,10 +95,14 @@ module olv_usrx
 
   olv_usrx_netlist u_netlist (.*);
 
-  // The testbench reads the delay buffer's high-water mark by name, and synthesis removes that
-  // register. A value above any depth makes a test that reads it fail on the netlist.
-  struct packed {logic [31:0] occupancy_high;} u_buf;
+  // The testbench reads the delay buffer's high-water marks by name, and synthesis removes those
+  // registers. A value above any depth makes a test that reads one fail on the netlist.
+  struct packed {
+    logic [31:0] occupancy_high;
+    logic [31:0] entry_high;
+  } u_buf;
 
   assign u_buf.occupancy_high = 32'h7fff_ffff;
+  assign u_buf.entry_high = 32'h7fff_ffff;
 
 endmodule
