@@ -194,11 +194,14 @@ Every target takes `BLOCK=usrx`.
 | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1 SEED=1` | one top-level test |
 | `make elab BLOCK=usrx` | elaboration with the chip rules |
 | `make synth BLOCK=usrx` | synthesis for ASAP7 at 311.04 MHz, macros as black boxes |
+| `make pnr BLOCK=usrx` | layout of the whole receiver through detailed route, its checks, and the proof that the routed netlist equals the RTL |
+| `make equiv BLOCK=usrx` | the proof that the synthesized netlist equals the RTL |
+| `make gate BLOCK=usrx` | the synthesized netlist through one top-level test (`clean_fec`) and a reset check from unknown state |
 | `make header-check` | compiles the register header and checks its definitions |
 | `make mutants BLOCK=usrx` | the planted faults of `dv/usrx/mutants/table.tsv` |
 
-Coverage, proofs in CI, layout, equivalence and gate-level runs are not set up for this block yet
-(`make coverage`, `make formal`, `make pnr`, `make equiv` and `make gate` refuse `BLOCK=usrx`).
+Coverage and proofs in CI are not set up for this block yet (`make coverage` and `make formal`
+refuse `BLOCK=usrx`).
 The proofs written so far run with `dv/formal/run.sh --root dv/usrx/formal` (with
 `FORMAL_TIMEOUT=300` for the five-minute limit they were written to) and are listed in the known
 issues.
@@ -219,6 +222,19 @@ this block; synthesis reports its cell count.
 | Delay buffer high-water mark | within its 512 words | 104 words | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
 | Delay buffer codeword records, one-word cuts every 7 cycles behind parser stalls | within the architecture's bound of 43 | 17 records | `make test BLOCK=usrx VARIANT=usrx TEST=review_record_bound` |
 | Decoding latency, start word to the burst's first XGEM beat | none set | 131 cycles (70 from the end of the first codeword) | `make test BLOCK=usrx VARIANT=usrx TEST=latency` |
-| Standard cells, RAM macros excluded | reported | 93,636 (three macros) | `make synth BLOCK=usrx` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +306.4 ps | `make synth BLOCK=usrx` |
+| Standard cells, RAM macros excluded | reported | 94,052 (three macros) | `make synth BLOCK=usrx` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +126.3 ps | `make synth BLOCK=usrx` |
+| Nets routed and router DRC violations | every net, none | 104,473 of 104,473 and 0 | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, slow corner | not negative | +1,139.5 and +47.8 ps | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, fast corner | not negative | +1,590.0 and +13.5 ps | `make pnr BLOCK=usrx` |
+| Routed and synthesized netlists equal to the RTL | proved | not proved: the checker gives no answer since the codeword-record FIFO took its depth of 43 (both were proved before that change, with the control rule off as for the allocator) | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
+| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,887 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
 | Planted faults | each killed or proved equivalent, at most two waived | 29 rows (one of the 30 drawn did not build): 20 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
+
+The layout figures are for the whole receiver at the shipped sizes, 191.0 um square at 45% core
+utilisation with its three macros, after detailed route, with the macros' single timing view at
+both corners. The cell count after layout (103,745) includes the buffers added by timing and hold
+repair. The register files' pins sit on every third M4 track beside the macros' own supply rails,
+so the layout moves each macro by a few nanometres after placement to keep the M5 tracks off its
+pins (`syn/usrx/macro_snap.tcl`). Without that the router was left with 45 to 50 violations at
+those pins.
