@@ -3,7 +3,8 @@ Upstream burst receiver test plan
 
 The receiver is checked at the top level by one class-based testbench (``dv/usrx/tb``) and, for
 the hardest units, by unit testbenches of their own. This plan covers the top level. Its tests
-are written from the interface specification alone, and the RTL is seen only at its ports.
+are written from the interface specification alone, and the RTL is seen only at its ports, apart
+from the delay buffer's two high-water marks, which the review tests read and report.
 
 Testbench
 ---------

@@ -269,7 +269,7 @@ module tb;
     end
   end
 
-  // Delay buffer high-water mark, the only internal signal the tests read
+  // Delay buffer high-water marks, the only internal signals the tests read
   function automatic int buffer_high_water();
     return int'(dut.u_buf.occupancy_high);
   endfunction
