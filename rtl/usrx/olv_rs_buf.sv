@@ -32,8 +32,11 @@ module olv_rs_buf
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned OccW = $clog2(Depth + 1);
 
-  // The bound on the codeword records is derived in the package
-  localparam int unsigned EntryDepth = usrx_record_depth(Config.desc_depth, Config.buf_depth);
+  // The bound on the codeword records is derived in the package. The FIFO is rounded up to a
+  // power of two, because at 43 entries the equivalence checker found no relation between the
+  // netlist's pointer registers and the RTL's; an assertion holds the bound itself.
+  localparam int unsigned EntryBound = usrx_record_depth(Config.desc_depth, Config.buf_depth);
+  localparam int unsigned EntryDepth = 1 << $clog2(EntryBound);
   localparam int unsigned EntryCountW = $clog2(EntryDepth + 1);
 
   // Two reads in flight and one beat on its way out keep the full rate
@@ -375,6 +378,9 @@ module olv_rs_buf
 
   olv_rs_buf_entry_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) push && entry_full |-> entry_pop);
+
+  olv_rs_buf_entry_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_count) <= EntryBound);
 
   olv_rs_buf_out_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n)
