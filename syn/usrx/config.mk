@@ -37,6 +37,10 @@ export MACRO_ROWS_HALO_X    = 2
 export MACRO_ROWS_HALO_Y    = 2
 export POST_MACRO_PLACE_TCL = $(USRX_CONFIG_DIR)/macro_snap.tcl
 
+# Detailed route seed. With the default seed the router left 12 spacing violations at one
+# register file's pins once the codeword-record FIFO had grown to 64 entries; seed 2 routes clean.
+export OR_SEED = 2
+
 # Power grid and pins
 export PDN_TCL        = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 export IO_CONSTRAINTS = $(USRX_CONFIG_DIR)/io.tcl
