@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This list is for release 1.0 of the allocator. Each line is a failing test, a missed or unmeasured
+This list is for release 1.1 of the allocator. Each line is a failing test, a missed or unmeasured
 target, a step not built yet, or a weakness found by a test or by reading, with its reason. The
 failing tests are the regression lines marked ``known:``, which ``make test`` runs and reports
 without failing.
@@ -33,13 +33,6 @@ without failing.
    * - The layout's timing uses one view of the SRAM macros at both corners
      - The fakeram Liberty files have a single view (0.7 V, 25 C). The layout stops after detailed
        route: no GDS is merged and no DRC deck beyond the router's own is run.
-   * - Setup slack before placement: co -24.2 ps at the slow corner, against not negative
-       (``make synth``)
-     - The worst path is the surplus room loop through the grant logic, which the pending extras
-       did not touch; the estimate on that path moves by tens of picoseconds between runs with
-       small RTL changes (+47.0 ps for the same path one commit earlier). The routed co layout
-       meets setup with +692.3 ps and hold with +41.4 ps at the slow corner (``make pnr
-       PNR_BUILD=co``). No attempt was made to move the estimate.
    * - After a pass abandoned by an early strobe, or cut by the deadline inside the assured sweep or
        the surplus rounds, the testbench may check invariants only
      - The specification leaves the state of slots that such a pass did not reach to timing, and
@@ -51,30 +44,16 @@ without failing.
    * - ``make coverage`` takes about 7.5 minutes on 8 cores
      - Most of it is compiling the testbench, whose test sequences become very large functions.
        The run is in CI, whose whole run took 16.5 minutes.
-   * - Surplus fairness with weights 1 to 16 and low maxima (``fairness_mixed``): 11.33 quanta
-       from the max-min fair share at full size, 9.75 at small size, against one quantum
-     - When ceil((R - E) / W) is below the minimum grant, the quantum is raised to it and one
-       round needs several frames, so a T-CONT capped by a per-frame maximum gets its cap only in
-       the frames that the round reaches it. Three designs were tried: a quantum per round sized
-       from the room, finishing an unfinished round first, and leaving the pending extras out of
-       the quantum. Each mended another case and none this one. The next step is a quantum below
-       the minimum grant, with the deficit carried until a grant of at least the minimum grant
-       fits. The test stays in the regression as ``known:``.
-   * - Overload fill under nested caps (``overload_nested``): 69.9% at full size, against 99%
-     - Four rounds fill the room only when the T-CONTs that their demand or maximum stops below
-       the fair level fall into at most three groups of equal remaining words per unit of weight.
-       The test builds four such groups, so the rounds end with room left. Plain heterogeneous
-       overload (``overload_mixed``) meets the target. The test stays in the regression as
-       ``known:``.
    * - Overload fill at small size with quiet windows: 98.8% in ``overload_fill`` at 4,000-word
-       frames (not in the regression list)
-     - A cut can leave up to a minimum grant unused, which is more than 1% of a small frame's
-       room. The full-size figure is the target's.
+       frames (measured for release 1.0, not in the regression list)
+     - A cut can leave up to a minimum grant and one burst's extras unused, which is more than 1%
+       of a small frame's room. The specification states the fill bound only where that sum is
+       below 1% of the room. The full-size figure is the target's.
    * - A round abandoned by an early strobe or cut by a deadline stays unfinished, and its
        quantum cannot be read back over APB
      - The next pass finishes it at the saved quantum. The testbench reads RESUME's unfinished
-       bit after such a pass but takes the quantum from the model, and falls back to invariant
-       checks if the two could differ. That did not happen in the regression.
+       bit and LEVEL after such a pass and takes the quantum from the model's rounds whose sum
+       meets LEVEL, and falls back to invariant checks when that leaves more than one choice.
    * - Some assertions are not disabled in reset and were not analysed for a random start
      - In ``olv_dba``, ``olv_cfg``, ``olv_sp`` and ``olv_sp_div`` a few checks lack a reset
        hold-off; they are constant or reset-value checks and did not fire in the random-start
@@ -87,6 +66,39 @@ without failing.
    * - The type parameters accept only structs of the package's shape
      - The units read fields by name (``slot``, ``lane_we``, ``wdata``, ``shadow``, ``live``,
        ``state`` and the rest), and no test binds another type.
-   * - Some unit-test bounds are not set by the specification
-     - The surplus unit test allows a fresh round to start at most WordW + 3 cycles after the
-       sweep before it; the specification gives no figure for this.
+   * - The surplus unit test measures but does not bound how soon a round starts
+     - A sized round starts at most 29 cycles after the sweep before it in ``sp_size``. The
+       specification gives no figure, so the test checks none beyond its watchdog.
+   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.12 quanta
+       from the max-min fair share at worst, against one quantum
+     - A T-CONT of weight 6 at about 2.6 words per unit of weight reaches 16 words only every
+       second frame, so it takes about 29 words at a time and is nearly a whole grant ahead of
+       or behind its share at either end of a 64-frame window. One quantum is the larger of its
+       weight times the largest round quantum (15.6 words) and G (16), while a held T-CONT can be
+       off by up to G plus its weight times the quantum, less a word. The test stays in the
+       regression as ``known:``. An earlier rule for a later round's extras happened to give 0.61
+       quanta here but left 2.8% of the room idle in ``surplus_record 2``, so it was not kept.
+   * - The sweep still gathers the extras of a later round, which the rules leave at 0 but for
+       slots that a finishing round passes over
+     - After a fresh round every slot without an allocation is held, and a held slot's deficit
+       alone fails the minimum grant, and the round after a finishing round takes its quantum
+       from the carried level. A temporary assertion in the model never saw a later round with E
+       above 0 over 12 tests. The logic (per-ONU flags of the round sweeps, an adder) was left in
+       place, since the specification states E for every round.
+   * - The first map after reset can fill less than 99%
+     - The specification's fill bound starts at the second map of a steady population. The
+       nested population of ``surplus_level`` fills 97.450% in its first map after reset, since
+       four rounds from zero do not find its level; ``surplus_record`` fills its first map at both
+       weight ranges.
+   * - Setup slack of co before placement is +67.3 ps, and its worst path (through the demand
+       update into the sweep's join store) moves by up to about 190 ps with changes elsewhere
+     - A split of the sweep's write-back stage into its own module proved equal to the RTL but
+       gave -123.7 ps on that path in ``make synth`` and was withdrawn. The path is not in the
+       surplus logic.
+   * - The third entry of the sweep's counted-flag history is reached by no test
+     - The entry count follows from the pipeline bound. With two entries no test fails, with one
+       the flag assertion and the sweep unit test catch the wrong E.
+   * - The weighted-product pairing check in ``olv_sweep_weigh`` repeats the design's rule for
+       choosing the quantum
+     - It checks the pipeline and the pairing of product and slot, not the rule itself, which
+       the sweep unit test and the model check at the ports.

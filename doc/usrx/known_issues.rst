@@ -1,8 +1,8 @@
 Upstream burst receiver known issues
 ====================================
 
-Each line is a step not built yet, an unmeasured target, or a weakness found by a test, a proof
-or by reading, with its reason. Tests of the receiver's section of the regression list that fail
+This list is for release 1.0 of the receiver. Each line is a missed or unmeasured target, or a
+weakness found by a test, a proof or by reading, with its reason. Tests of the receiver's section of the regression list that fail
 are marked there as known and named here.
 
 .. list-table::
@@ -10,9 +10,25 @@ are marked there as known and named here.
 
    * - Item
      - Reason
-   * - No layout, equivalence or gate-level run
-     - Every unit now runs in the top level under its tests. These steps come next, and the make
-       targets refuse ``BLOCK=usrx`` until then.
+   * - The equivalence proofs run with the checker's control rule off
+     - With the rule on, the checker finds no partner for the reset synchronizer's output register
+       and gives no answer, as for the allocator. ``dv/gate/reset_tree.py`` checks the clock and
+       reset wiring in its place, but it does not trace the register files' ``rclk`` and ``wclk``
+       pins; those were checked by hand on one routed netlist (each macro clock comes from ``clk``
+       through pairs of inverters).
+   * - The codeword-record FIFO holds 64 entries where the derived bound is 43
+     - At 43 entries the equivalence checker found no relation between the netlist's pointer
+       registers and the RTL's and gave no answer. The FIFO is rounded up to a power of two (about
+       210 more flip-flops), and an assertion holds its count to the derived bound.
+   * - The layout uses one timing view of the macros and a chosen route seed
+     - The macros have a single Liberty view (0.7 V, 25 C) used at both corners, and the layout
+       stops after detailed route (no GDS merge, no DRC deck beyond the router's). The register
+       files' pins need the macro move of ``syn/usrx/macro_snap.tcl`` and detailed-route seed 2 to
+       route without violations; seed 3 left two shorts.
+   * - Gate-level runs cannot read the testbench's two probes
+     - The testbench reads the delay buffer's two high-water marks by name. The gate-level
+       stand-in supplies values that make any test reading them fail, so the review tests that
+       report them run on the RTL only.
    * - Two of the delay buffer's proofs stop short of a codeword's life
      - ``dv/usrx/formal/buf`` runs at 16 words of buffer. Its stack rules hold to depth 38, which
        covers the longest codeword of its word stream with its worst stall. The check that no
@@ -41,24 +57,22 @@ are marked there as known and named here.
      - When ``abc bmc3`` finds a counterexample in these harnesses, the proof tool's conversion
        of the trace stops on an internal error, so the job ends as ERROR (still a failure). The
        same task run with ``smtbmc yices`` at the failing depth writes the trace.
-   * - One top-level test fails in the coverage simulator only
-     - Every top-level test of the regression has also run in the coverage simulator with its
-       covergroups. ``review_stall_ring`` seed 3 from a random start state stops there at the first
-       clock edge in reset, on the top level's assertion ``olv_usrx_no_apb_in_reset_a``. ``pready``
-       starts high in that state and stays high after ``rst_n`` falls, until the first clock edge.
-       The testbench, as the design review decided, checks the outputs from the second edge in
-       reset only, and the assertion does not wait for it. The test passes in the regression's
-       simulator. It makes ``make coverage BLOCK=usrx`` fail, whose figures otherwise meet the
-       targets.
-   * - No test drives the delay buffer's record FIFO towards its bound
-     - The FIFO is sized from a counting bound (43 records at the shipped sizes, see the
-       architecture), and its overflow assertion is on in every test. No top-level test yet
-       reports the FIFO's high-water mark (``entry_high`` in ``olv_rs_buf``) or aims at the bound
-       with cut bursts behind a stalled parser.
+   * - The delay buffer's record FIFO is not driven to its bound
+     - The FIFO is sized from a counting bound (43 records at the shipped sizes, 19 at the small
+       size, see the architecture), and its overflow assertion is on in every test.
+       ``review_record_bound`` aims at the bound with one-word cuts every 7 cycles behind stalled
+       FEC bursts and a blocked PLOAMu port, and reaches 17 of 43 and 8 of 19 records. The test
+       shows the bound holds for those patterns, not that it is tight, so the sizing rests on the
+       counting argument. Shrinking the FIFO in a copy (16 entries at full size, 4 and 7 at the
+       small size) made the overflow assertion fire in this test only.
    * - The shared FIFO's RAM storage runs in its unit test only
      - ``olv_usrx_fifo`` moves a FIFO of more than 4,096 bits into the RAM wrapper, but every
        queue of the block fits in flip-flops at the shipped sizes. The FIFO's unit test runs both
        storage kinds against a reference queue, at full rate and with a reset in mid-traffic.
+   * - Some counter and race cases are tested narrowly
+     - The per-ONU HEC-failure and failed-codeword counters are not driven to saturation (the
+       symbol and BIP counters are, at 12 bits in ``counter_saturation``). The race tests run with
+       the receiver otherwise idle, not under traffic.
    * - Two queue bounds rest on rates outside the unit
      - The per-ONU update queue assumes reports of received bursts at least three cycles apart,
        which every legal burst gives. The token queue assumes that the parser takes a token no

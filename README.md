@@ -5,7 +5,7 @@ T-CONTs on 256 ONUs and recomputes the whole upstream bandwidth map in every 125
 allocation-status reports of the previous frame. A guaranteed pass (fixed, then assured bandwidth)
 comes first, then a weighted deficit-round-robin surplus pass, and the grants are packed into one
 burst per ONU as BWmap allocation records. It runs on one 311.04 MHz clock, one cycle per upstream
-word, and is built for ASAP7. This is release 1.0 of the allocator; its open items are in the known
+word, and is built for ASAP7. This is release 1.1 of the allocator; its open items are in the known
 issues.
 
 ```
@@ -42,8 +42,11 @@ issues.
 - Demand from DBRu reports, reconciled exactly against every map sent since the report's frame,
   aged out after four frames, and estimated from received words for T-CONTs that do not report.
 - Fixed and assured rates with 1/256-word credit, and a surplus pass of up to four weighted DRR
-  rounds, each sized from the room and weight left at its start (water filling), with maxima, a
-  minimum grant, deficits carried between frames, and a round that the room cut finished first in
+  rounds (water filling) with quanta and deficits in 1/256 of a word. The first round steps from
+  the level that the last pass reached, which the assured sweep evaluates for every T-CONT, so a
+  steady overloaded population fills the frame in one round however its maxima are nested. The
+  minimum grant is tested on each T-CONT's record in the map, and a T-CONT below it is held in its
+  deficit across frames. A round that the room stops is cut to what fits and finished first in
   the next frame.
 - One burst per ONU: burst overhead, PLOAMu words and DBRu words are charged once, StartTimes are
   packed back to back, and quiet windows (also across a frame edge) are carved out at the start of
@@ -75,8 +78,9 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 | `make gate` | the sr netlist through one top-level test and a reset check from unknown state |
 
 CI runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`
-through `.ci/run`, and for the upstream receiver (below) `make lint`, `make test`, `make elab`,
-`make header-check` and `make mutants` with `BLOCK=usrx`. The layout, equivalence and gate-level runs are outside CI. The tools behind these targets and their versions are listed in
+through `.ci/run`, for the allocator and, with `BLOCK=usrx` and `make header-check`, for the
+upstream receiver (below), the two blocks side by side. The layout, equivalence and gate-level
+runs are outside CI. The tools behind these targets and their versions are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -88,31 +92,37 @@ well; `make synth` only reports its figures, which are read against the targets 
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 12,358 cycles | `make test VARIANT=sr TEST=worst_case` |
-| The same with maxima that keep all four surplus rounds sweeping every slot | within 30,000 cycles | 17,557 cycles | `make test VARIANT=sr TEST=worst_rounds` |
-| Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 99.974% (lowest of 15 maps) | `make test VARIANT=sr TEST=overload_fill` |
-| The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked case among the maps | at least 99% | 99.954% (lowest of 24 maps, seeds 1 and 2) | `make test VARIANT=sr TEST=overload_mixed SEED=2` |
-| The same under nested caps in four groups, outside the populations four rounds fill (see the specification) | not required | 69.868%, a known issue | `make test VARIANT=sr TEST=overload_nested` |
+| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 17,570 cycles | `make test VARIANT=sr TEST=worst_case` |
+| The longest pass the rules allow, a finishing round and three fresh rounds | within 30,000 cycles | 17,116 cycles (8 such maps of 48) | `make test VARIANT=sr TEST=worst_rounds` |
+| Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 99.526% (lowest of 15 maps) | `make test VARIANT=sr TEST=overload_fill` |
+| The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 99.713% (lowest of 24 maps; 99.910% with seed 2) | `make test VARIANT=sr TEST=overload_mixed` |
+| The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps, one round each) | `make test VARIANT=sr TEST=overload_nested` |
+| The same with weights 1, maxima of 4 to 256 words in six groups and 16 unlimited, every map from the second | at least 99% | 100.000% (64 maps; first map 97.450%); 99.896% after a commit that changes a quarter of the T-CONTs | `make test VARIANT=sr TEST=surplus_level` |
+| The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% from the second map | 99.881% and 99.824% (first maps 100%) | `make test VARIANT=sr TEST=surplus_record`, `SEED=2 ARGS=+weights=16` |
+| The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 99.657% (lowest of 32 maps) | `make test VARIANT=sr TEST=surplus_bursts` |
+| The same under random commits of weights, maxima and quiet windows | at least 99% from the second map after each change | 99.933% (46 maps after 25 changes) | `make test VARIANT=sr TEST=overload_churn` |
+| Idle words after a round cut at the last slot | less than the minimum grant plus one burst's extras | 0 words in 7 cuts | `make test VARIANT=sr TEST=surplus_cut` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
-| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.97 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
-| The same with weights 1 to 16 and low maxima | within one quantum | 11.33 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_mixed` |
+| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.09 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
+| The same with weights 1 to 16 and low maxima | within one quantum | 0.76 quanta (0.38 at small size) | `make test VARIANT=sr TEST=fairness_mixed` |
+| The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.12 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 27,336, co 29,901 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +116.6 ps, co -24.2 ps, missed for co (known issues) | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 34,469 of 34,469 and 0, co 40,913 of 40,913 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +651.3 and +50.4 ps, co +692.3 and +41.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,399.6 and +7.1 ps, co +1,361.7 and +4.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make equiv` |
-| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes, 40,243 cycles without an unknown control output | `make gate` |
-| Line and branch coverage of `rtl/` | 90% | 99.6% lines, 98.8% branches, 28 of 28 cover points | `make coverage` |
-| Planted faults | each killed or proved equivalent | 22 killed, 8 proved equivalent, none waived | `make mutants` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 27,454, co 28,863 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +246.2 ps, co +67.3 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 35,119 of 35,119 and 0, co 40,633 of 40,633 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +856.7 and +51.6 ps, co +925.6 and +56.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,444.8 and +7.6 ps, co +1,449.0 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
+| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
+| Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
+| Planted faults | each killed or proved equivalent | 23 killed, 7 proved equivalent, none waived | `make mutants` |
 
-Under plain overload the first surplus round already fills the frame, so the map is done early.
-The second row caps all but 24 T-CONTs just above their guarantee, so that four full surplus
-sweeps run, which is the longest pass the rules allow. The layout figures are for the whole block
-at 50% core utilisation (sr 231.5 um square with 33 SRAM macros, co 277.5 um square with 49), after
+The first row runs a commit sweep and every surplus round that the population needs. The second
+row uses weights 1 to 16 and no guarantee, so that low weights are held below the minimum grant
+and passes of a finishing round and three fresh rounds come often. The layout figures are for the whole block
+at 50% core utilisation (sr 231.5 um square with 33 SRAM macros, co 277.2 um square with 49), after
 detailed route, with the macros' single timing view at both corners. The cell counts after layout
-(sr 32,019, co 37,792) include the buffers added by timing and hold repair.
+(sr 32,411, co 37,252) include the buffers added by timing and hold repair.
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
@@ -120,7 +130,7 @@ to depth 30), each at small sizes and each with cover checks.
 
 ## Upstream burst receiver (olv_usrx)
 
-The upstream burst receiver is the first companion block. It takes the descrambled words of
+The upstream burst receiver is the first companion block, here in its release 1.0. It takes the descrambled words of
 XGS-PON upstream bursts from the PHY adaptation, matches each burst to the scheduler's
 descriptors by frame and StartTime, decodes its RS(248,216) codewords, parses the FS burst and
 delineates the XGEM frames of every allocation. Its allocation-status records carry exactly the
@@ -163,6 +173,10 @@ reset synchronizer.
   +-------------------------------------------+
 ```
 
+The FS parser keeps its header decoder and word FIFO, its BIP and codeword counts and its PLOAMu
+FIFO in parts of their own (`olv_usrx_fs_header`, `olv_usrx_fs_bip`, `olv_usrx_fs_ploam`), and the
+burst unit and the delay buffer build their rings from one FIFO, `olv_usrx_fifo`.
+
 ### Features
 
 - One word per cycle at 311.04 MHz with no backpressure on the line, for any burst sequence with
@@ -199,12 +213,8 @@ Every target takes `BLOCK=usrx`.
 | `make gate BLOCK=usrx` | the synthesized netlist through one top-level test (`clean_fec`) and a reset check from unknown state |
 | `make header-check` | compiles the register header and checks its definitions |
 | `make mutants BLOCK=usrx` | the planted faults of `dv/usrx/mutants/table.tsv` |
-
-Coverage and proofs in CI are not set up for this block yet (`make coverage` and `make formal`
-refuse `BLOCK=usrx`).
-The proofs written so far run with `dv/formal/run.sh --root dv/usrx/formal` (with
-`FORMAL_TIMEOUT=300` for the five-minute limit they were written to) and are listed in the known
-issues.
+| `make coverage BLOCK=usrx` | line and branch coverage of the receiver's RTL over its regression, and its covergroups against the test plan (`doc/usrx/test_plan.rst`) |
+| `make formal BLOCK=usrx` | the proofs under `dv/usrx/formal/` |
 
 ### Measured results
 
@@ -222,19 +232,21 @@ this block; synthesis reports its cell count.
 | Delay buffer high-water mark | within its 512 words | 104 words | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
 | Delay buffer codeword records, one-word cuts every 7 cycles behind parser stalls | within the architecture's bound of 43 | 17 records | `make test BLOCK=usrx VARIANT=usrx TEST=review_record_bound` |
 | Decoding latency, start word to the burst's first XGEM beat | none set | 131 cycles (70 from the end of the first codeword) | `make test BLOCK=usrx VARIANT=usrx TEST=latency` |
-| Standard cells, RAM macros excluded | reported | 94,052 (three macros) | `make synth BLOCK=usrx` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +126.3 ps | `make synth BLOCK=usrx` |
-| Nets routed and router DRC violations | every net, none | 104,473 of 104,473 and 0 | `make pnr BLOCK=usrx` |
-| Worst setup and hold slack after routing, slow corner | not negative | +1,139.5 and +47.8 ps | `make pnr BLOCK=usrx` |
-| Worst setup and hold slack after routing, fast corner | not negative | +1,590.0 and +13.5 ps | `make pnr BLOCK=usrx` |
-| Routed and synthesized netlists equal to the RTL | proved | not proved: the checker gives no answer since the codeword-record FIFO took its depth of 43 (both were proved before that change, with the control rule off as for the allocator) | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
+| Standard cells, RAM macros excluded | reported | 94,520 (three macros) | `make synth BLOCK=usrx` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +338.4 ps | `make synth BLOCK=usrx` |
+| Nets routed and router DRC violations | every net, none | 104,896 of 104,896 and 0 | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, slow corner | not negative | +1,152.1 and +47.1 ps | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, fast corner | not negative | +1,602.9 and +10.9 ps | `make pnr BLOCK=usrx` |
+| Routed and synthesized netlists equal to the RTL | proved | both proved (68 s and 58 s), with the control rule off as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,887 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
-| Planted faults | each killed or proved equivalent, at most two waived | 29 rows (one of the 30 drawn did not build): 20 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
+| Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 95 of 95 covergroup bins | `make coverage BLOCK=usrx` |
+| Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
 
-The layout figures are for the whole receiver at the shipped sizes, 191.0 um square at 45% core
+The layout figures are for the whole receiver at the shipped sizes, 191.6 um square at 45% core
 utilisation with its three macros, after detailed route, with the macros' single timing view at
-both corners. The cell count after layout (103,745) includes the buffers added by timing and hold
+both corners. The cell count after layout (104,165) includes the buffers added by timing and hold
 repair. The register files' pins sit on every third M4 track beside the macros' own supply rails,
 so the layout moves each macro by a few nanometres after placement to keep the M5 tracks off its
 pins (`syn/usrx/macro_snap.tcl`). Without that the router was left with 45 to 50 violations at
-those pins.
+those pins. With the record FIFO at 64 entries the default detailed-route seed still left 12 at
+one register file's pins, and seed 2 (set in `syn/usrx/config.mk`) routes clean.
