@@ -24,7 +24,7 @@ are marked there as known and named here.
      - The macros have a single Liberty view (0.7 V, 25 C) used at both corners, and the layout
        stops after detailed route (no GDS merge, no DRC deck beyond the router's). The register
        files' pins need the macro move of ``syn/usrx/macro_snap.tcl`` and detailed-route seed 2 to
-       route without violations; seed 3 left two shorts.
+       route without violations; seed 3 left 10 violations at the same pins.
    * - Gate-level runs cannot read the testbench's two probes
      - The testbench reads the delay buffer's two high-water marks by name. The gate-level
        stand-in supplies values that make any test reading them fail, so the review tests that
