@@ -4,13 +4,14 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 
+set design $::env(DESIGN_NAME)
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set summary [open $reports/pnr_summary.txt w]
 
 # Netlist without taps, fillers and decaps
-write_verilog -remove_cells [find_physical_only_masters] $results/olv_dba_routed.v
-puts $summary "netlist $results/olv_dba_routed.v"
+write_verilog -remove_cells [find_physical_only_masters] $results/${design}_routed.v
+puts $summary "netlist $results/${design}_routed.v"
 
 # Wiring
 #
@@ -73,8 +74,8 @@ puts $summary [format "utilization %.1f" [expr {100.0 * ($std_area + $macro_area
 # Parasitics from the routed wires
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
-write_spef $results/olv_dba_routed.spef
-read_spef $results/olv_dba_routed.spef
+write_spef $results/${design}_routed.spef
+read_spef $results/${design}_routed.spef
 
 # Slack at each corner, in picoseconds
 foreach corner $::env(CORNERS) {
