@@ -3,15 +3,14 @@
 FLOW_HOME  ?= /opt/orfs/flow
 PNR_TOOL   ?= $(shell command -v laypnr)
 
-# Settings and scripts of each block's layout
+# Settings of each block's layout; one report script serves both
+PNR_REPORT := syn/pnr/report.tcl
 ifeq ($(BLOCK),usrx)
 PNR_BUILD  ?= usrx
 PNR_CONFIG := syn/usrx/config.mk
-PNR_REPORT := syn/usrx/report.tcl
 else
 PNR_BUILD  ?= sr
 PNR_CONFIG := syn/pnr/config.mk
-PNR_REPORT := syn/pnr/report.tcl
 endif
 
 PNR_DIR     = $(BUILD)/pnr/$(PNR_BUILD)
