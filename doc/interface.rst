@@ -206,7 +206,8 @@ All ports are synchronous to ``clk`` except ``rst_n``.
      - interrupt, active high, level
 
 Every valid/ready port keeps its payload stable while valid is high and ready is low, and a
-transfer takes place in each cycle in which both are high.
+transfer takes place in each cycle in which both are high. Apart from a reset, an offered record
+is withdrawn without a transfer only in the cycle of ``map_abort``.
 
 Frames and maps
 ---------------
@@ -291,6 +292,12 @@ deadline abort comes in cycle 2 at the earliest, the two kinds of abort never sh
 at the deadline with no fallback map has the outcome none and does not count in MAP_LOST. If the
 strobe arrives during the commit phase, the commit sweep finishes first, so a commit is never
 applied in part, and the next pass starts after it.
+
+A strobe in cycle D+1 finds the map already aborted at the deadline, so the ``map_abort`` in the
+strobe's own cycle counts in DEADLINE_MISS and none follows in cycle 1. A strobe abandons a
+fallback map that has no ``map_done`` yet like any other map, with ``map_abort`` in cycle 1 and
+MAP_LOST. A strobe in cycle D+2, right after the deadline's ``map_abort``, ends the fallback map
+before it starts, with no ``map_abort``.
 
 A deadline before the end of the fixed sweep (in the drain, commit or fixed phase) lets the fixed
 sweep run to its end, so every slot still gets its demand update, and then ends the pass. A pass
@@ -397,9 +404,12 @@ Reset values of the live and shadow parameters: minimum grant 16, poll interval 
 Registers
 ---------
 
-Every access completes with no wait state once the block is out of reset. A read or write of an
-address not listed completes with PSLVERR and reads as 0. Writes to read-only registers are
-ignored without error, except where a write is said to clear.
+Every access completes with no wait state once the block is out of reset. Registers sit at word
+addresses, so an address with bit 1 or bit 0 set is not listed. A read or write of an address not
+listed completes with PSLVERR and reads as 0. The write-only CMD_OP, QUIET_REQ and PLOAM_REQ read
+as 0. Writes to read-only registers are ignored without error, except where a write is said to
+clear. Registers and fields whose reset value is not given reset to 0 (STATUS read done, CMD_ARG0
+to 3, RD_DATA0 to 9, MAP_CYCLES and QUANTUM among them).
 
 .. list-table::
    :header-rows: 1
@@ -561,12 +571,16 @@ Event counters and interrupt bits, in bit order:
      - CMD_REFUSED
      - executed commands with a result other than OK
 
+A clearing write to a counter in the cycle of its event leaves the counter at 1, and an
+IRQ_STATUS bit whose event comes in the cycle of its W1C write stays set.
+
 Allocation-status intake
 ------------------------
 
 The upstream framer sends one record per received allocation, at most one per cycle, and cannot
 be stalled. A record is accepted in every cycle with ``st_valid`` once the block has seen its
-first strobe after initialization; before that, records are ignored. No accepted record is lost.
+first strobe after initialization; before that, records are ignored. Intake never drops a record
+for want of cycles.
 
 * A record with ``st_crc_fail`` counts in DROP_CRC and is kept with its DBRu removed, so its word
   count still serves traffic monitoring.
@@ -576,6 +590,9 @@ first strobe after initialization; before that, records are ignored. No accepted
 
 The fixed sweep of frame n consumes the records that arrived in frame n-1 (see `Demand`_). The
 Alloc-ID and source checks happen there.
+
+Each stored record or hint takes one cycle of the T-CONT table, and the sweeps and the packer wait
+for it. The specification's limit is 2N status records and 3N hints a frame.
 
 Allocation rules
 ----------------
@@ -612,9 +629,10 @@ The fixed sweep updates every slot, eligible or not, in this order:
      count otherwise, and the report age becomes 0. If g = 0 the count is ignored.
    * fixed: a DBRu counts in DROP_NOT_REPORT. The count is ignored.
 
-3. If no record was applied: a report-sourced slot's demand falls by h0, floored at 0; a monitor
-   slot keeps its demand; and the report age grows by one, saturating at 7. If the report age
-   then exceeds 4, the demand becomes 0.
+3. A record that has no effect (a report-sourced record without a DBRu, a monitor record with
+   g = 0) counts as not applied. If no record was applied: a report-sourced slot's demand falls by
+   h0, floored at 0; a monitor slot keeps its demand; and the report age grows by one, saturating
+   at 7. If the report age then exceeds 4, the demand becomes 0.
 4. A fixed-sourced slot, and any slot whose live copy is not valid, has demand 0.
 5. The poll age grows by one, saturating at 255.
 
@@ -650,8 +668,8 @@ For each eligible slot, after the demand update: the whole-word part of the fixe
 fixed grant. A report-sourced slot with no fixed grant is polled when its poll age is at least the
 poll interval, or when its demand is above 0 and its report age is at least 2. A fixed grant or a
 poll is made when its cost fits in R; a poll is an allocation with no data words. A fixed grant
-that does not fit is refused whole and counts as a shortfall. A poll that does not fit is
-skipped.
+that does not fit is refused whole and counts as a shortfall. A slot whose fixed grant is
+refused is not polled. A poll that does not fit is skipped.
 
 Assured sweep
 ~~~~~~~~~~~~~
@@ -864,7 +882,9 @@ PLOAMu requests
 
 A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
 request for an ONU that already has one is merged with it. A write whose access phase falls in a
-strobe's cycle is judged against the table as it was before that strobe retired any entry. A request is pending for a pass when
+strobe's cycle is judged against the table as it was before that strobe retired any entry. A
+request written in the cycle of a strobe that retires its ONU's charged entry stays as a new
+pending request. A request is pending for a pass when
 it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
 the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
 removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
@@ -905,7 +925,8 @@ in that map's frame, or 0. Windows do not add up.
 
 A request is answered, in this order of checks: too late when k is below 2, malformed when L is
 0, table full when ``quiet_depth`` windows are held, and accepted otherwise. A window is held from
-its acceptance until the strobe of the last frame it covers. Requests come from the activation
+its acceptance until the strobe of the last frame it covers. A request in a strobe's cycle is
+checked after that strobe has released windows. Requests come from the activation
 manager port and from QUIET_REQ. When both arrive in one cycle the port's request is taken first.
 The port answers one cycle after the handshake; an APB request is answered in QUIET_RESULT
 within a few cycles. Every request not accepted counts in QUIET_REJECT.
@@ -923,7 +944,8 @@ sweep of map n+k consumes it (see `Assured sweep`_). ``hint_ready`` is high from
 after initialization on, except in two cases. Under hint traffic at one per cycle it can fall for
 at most 8 cycles in a row. Allocation-status records are stored ahead of hints, so a run of
 records accepted one per cycle can hold ``hint_ready`` low for the whole run and at most 8 cycles
-after its last record. A hint is never held long enough to miss its target map. A hint's effect
+after its last record. A hint is never held long enough to miss its target map. Hints count
+against the limit given under `Allocation-status intake`_. A hint's effect
 on the demand lasts until the next report reconciles it, so a hint that overshoots the later
 report leaves a demand of 0, never a negative one.
 
@@ -947,7 +969,8 @@ starts the initialization sweep, which writes every T-CONT slot (N cycles) and e
 its reset state. While reset is asserted ``pready`` is low. During the initialization sweep APB
 accesses complete normally and commands queue, records are ignored and strobes produce no map.
 ``qw_ready`` and ``hint_ready`` stay low until the first strobe after initialization, because the
-frame that a request belongs to is known only from then on. STATUS bit 0 is set when the sweep ends. The first strobe
+frame that a request belongs to is known only from then on. ``qw_ready`` rises in the cycle after
+that strobe and stays high. STATUS bit 0 is set when the sweep ends. The first strobe
 after that loads the frame number and starts a pass, whose previous map outcome is none.
 
 Invariants
