@@ -350,7 +350,8 @@ otherwise it is dropped. Each message of a burst without a header error is count
 when it ends, as received (stored) or dropped. The message of a burst with a header error is not
 counted, and neither is a message of which no word was received. A message is offered only once all its 12 words are stored, so the port never waits for
 the line. ``pl_err`` is set on every word of a message that has a word of a failed or
-undecoded codeword. ``pl_onu_id`` is the burst's ONU-ID.
+undecoded codeword. ``pl_onu_id`` is the burst's ONU-ID. ``pl_valid`` stays high from a message's
+first word to its last.
 
 Outputs and their order
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,12 +411,12 @@ Address    Name           Type Content
 Interrupts
 ~~~~~~~~~~
 
-A cause is set in IRQ_STATUS in the cycle after its event, whatever the mask. The event of a
-cause that comes with a report, a record or a PLOAMu message is its output transfer. An
-undescribed event has no output, and it is decided in the burst unit's matching stage: a
-``phy_start`` or ``phy_lost`` in cycle t that is undescribed sets bit 3 in cycle t + 3. ``irq`` is
-high while IRQ_STATUS AND IRQ_MASK is not zero. When a write clears a cause in the cycle that it
-is set again, the cause stays set.
+A cause is raised in the cycle of its event and reads 1 in IRQ_STATUS from the next cycle,
+whatever the mask. The event of causes 0, 1, 2 and 4 is the report's output transfer. An
+undescribed event has no output, and it raises bit 3 two cycles after its ``phy_start`` or
+``phy_lost``. Causes 5 to 7 have no output transfer of their own either, and they are raised after
+the burst's start word and no later than its report. ``irq`` is high while IRQ_STATUS AND IRQ_MASK
+is not zero. A write that clears a cause in the cycle in which it is raised leaves it set.
 
 === =====================================================================
 Bit Cause
@@ -490,11 +491,15 @@ Reset
 
 ``rst_n`` resets the whole block, which has one clock domain. Its release is synchronized: the
 block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and the third
-rising edge is the first at which a port can take a transfer. While in reset
+rising edge is the first at which a port other than the APB can take a transfer. While in reset
 ``desc_ready``, ``pready`` and every valid output are low, and events and words are ignored.
+``pready`` is still low at the third edge, so the first APB transfer completes at the fourth edge
+at the earliest.
 
 A reset in mid-operation discards every held descriptor, every burst in flight, the PLOAMu FIFO,
 every counter and the per-ONU counters. Descriptors taken before the reset get no status record.
+A reset cuts an XGEM frame or a PLOAMu message in the middle of its transfer with no closing beat,
+so a consumer must drop an open frame or message when ``xg_sof`` or ``pl_first`` comes again.
 After reset the receiver drops words until the next start, counting them as excess, and the next
 start is matched against the descriptors pushed since.
 
@@ -519,7 +524,11 @@ Where requests meet
 * An APB read of a global counter and its event in the same cycle: the read returns the value
   before the event.
 * A per-ONU update and an ONU_SEL read of the same ONU: as in the per-ONU counters section.
-* CTRL bit 1 and a counter event in the same cycle: the counter is cleared and the event is lost.
-* An IRQ_STATUS write and a cause set in the same cycle: the cause stays set.
+* CTRL bit 1 and counter events: a clear drops every event raised in its access-phase cycle or
+  before and keeps every later one. An event is raised in the cycle of its output transfer, an
+  undescribed event two cycles after its ``phy_start`` or ``phy_lost``, and an excess word three
+  cycles after the word. The HEC, delineation and PLOAMu counts are raised after the burst's start
+  word and no later than its report.
+* An IRQ_STATUS write and a cause raised in its access-phase cycle: as in the interrupts section.
 * A reset in mid-burst: as in the reset section.
 

@@ -84,13 +84,6 @@ are marked there as known and named here.
    * - The decoding latency has no target
      - The tests measure 131 cycles from a start word to the burst's first XGEM beat (70 from the
        end of its first codeword) and only bound it at 512 cycles.
-   * - A CTRL clear in the counting cycle cannot be checked exactly at the ports
-     - The specification gives the cycle in which a counter counts only as a bound, and does not
-       say in which cycle a CTRL write takes effect or which cycle's state a read returns. The
-       race tests check that a clear before the event keeps it and that a clear at a time when a
-       read already sees the event loses it. A clear in the very cycle of a lost burst's report
-       loses the count, which holds only if the count is taken in that cycle or the clear acts one
-       cycle after its access phase (IRQ_STATUS writes act at the end of theirs).
    * - Two planted faults are waived, not proved
      - M11 and M14 change the reset value of a register that is overwritten before any output
        can see it (``dv/usrx/mutants/waivers.tsv`` gives each reason). The miters of the whole
