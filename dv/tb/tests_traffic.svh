@@ -245,6 +245,10 @@ task automatic test_traffic_worst();
       "FIGURE traffic_worst: %0d cycles from the strobe to map_done, highest of %0d maps, with %0d status records and %0d of %0d hints accepted in every frame (%0d offered)",
       highest, frames, lowest_records, lowest_hints, env.cfg.co ? TrafficHintsPerSlot * count : 0,
       lowest_offered);
+  if (env.cfg.co) begin
+    $display("FIGURE traffic_worst: hint_ready low for %0d cycles in a row at most",
+             env.hint_ready_low_longest);
+  end
   for (int pattern = 0; pattern < TrafficPatterns; pattern++) begin
     $display("FIGURE traffic_worst: traffic %s, %0d cycles to map_done at most",
              traffic_pattern_name(pattern), pattern_highest[pattern]);
