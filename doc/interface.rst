@@ -592,7 +592,10 @@ The fixed sweep of frame n consumes the records that arrived in frame n-1 (see `
 Alloc-ID and source checks happen there.
 
 Each stored record or hint takes one cycle of the T-CONT table, and the sweeps and the packer wait
-for it. The specification's limit is 2N status records and 3N hints a frame.
+for it. With up to 2N status records and 3N hints a frame, the map is complete within 30,000
+cycles of the strobe. Under the same traffic a fallback map can end after the next strobe when
+the deadline is late, because every record or hint stored after the deadline delays it by one
+cycle (see the known issues).
 
 Allocation rules
 ----------------
