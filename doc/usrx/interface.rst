@@ -209,7 +209,7 @@ Bursts and descriptors
 
 The scheduler pushes one descriptor per allocation, in the order of the allocations on the line.
 A burst is a run of descriptors that ends with ``desc_last``, and its GrantSizes add up to at
-most 38,880 words. Its key is the frame number and
+most 38,880 words. It can have any number of descriptors. Its key is the frame number and
 StartTime of its first descriptor. The ONU-ID, ``desc_ploam`` and ``desc_fec`` of the burst are
 also taken from its first descriptor and are ignored on the others. A GrantSize of 0 is an
 allocation with no words. Bursts are pushed in key order, ahead of their events.
@@ -251,6 +251,30 @@ cycle of the event (a descriptor pushed in the same cycle is not yet waiting):
 
 A burst whose last descriptor has not yet been pushed is not waiting, and an event for it is
 undescribed.
+
+Bursts longer than the queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver parses a burst only with all its descriptors held, and it holds at most
+``desc_depth``. A burst of more than ``desc_depth`` descriptors is therefore dropped. The receiver
+knows it is such a burst when it takes the burst's ``desc_depth``-th descriptor and ``desc_last``
+is low on it. Then:
+
+* Every descriptor of the burst, those already taken and those still to come up to the one with
+  ``desc_last``, gets an empty status record. The burst gets one report with outcome missed, with
+  the key and ONU-ID of its first descriptor and every count 0. Records and report keep descriptor
+  order with those of the other bursts.
+* These records wait for no event. The held descriptors are retired behind the bursts that were
+  matched or missed before, so ``desc_ready`` rises again (under the rules of the section on
+  bursts and descriptors) and the rest of the burst's descriptors are taken as they are offered.
+* The burst never becomes waiting. Its start or lost event is undescribed, and like any event it
+  misses the waiting bursts with older keys.
+* The burst is counted once in LONG_BURSTS, when its ``desc_depth``-th descriptor is taken.
+
+For example, with the shipped queue of 32 a burst of 40 allocations gets 40 empty records and a
+report with outcome missed, LONG_BURSTS and MISSED go up by one, and its ``phy_start`` adds one to
+UNDESCRIBED with its words dropped (not counted as excess). The bursts after it are received as
+usual. A burst of exactly ``desc_depth`` descriptors is held whole and received as usual.
 
 Receiving a burst
 ~~~~~~~~~~~~~~~~~
@@ -356,9 +380,9 @@ Outputs and their order
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Every descriptor taken gets exactly one status record, in descriptor order, unless a reset comes
-first. Every matched or missed burst gets exactly one report, in descriptor order. A report comes
-no earlier than the last status record of its burst. XGEM frames and PLOAMu messages are in line
-order. There is no fixed latency on any output.
+first. Every matched, missed or dropped burst gets exactly one report, in descriptor order. A
+report comes no earlier than the last status record of its burst. XGEM frames and PLOAMu messages
+are in line order. There is no fixed latency on any output.
 
 Report fields
 ~~~~~~~~~~~~~
@@ -404,7 +428,7 @@ Address    Name           Type Content
 0x028      ONU_CW_FAILED  RO   per-ONU failed codewords
 0x02C      ONU_BIP        RO   per-ONU BIP errors
 0x030      ONU_HEC        RO   per-ONU XGEM HEC failures
-0x100+4i   COUNTER[i]     RO   global counter i, 0 <= i <= 18
+0x100+4i   COUNTER[i]     RO   global counter i, 0 <= i <= 19
 ========== ============== ==== ===============================================================
 
 Interrupts
@@ -439,7 +463,8 @@ A counter counts events in the cycles after its output transfer (report, record 
 so a read sees every event at least four cycles older than its access phase. UNDESCRIBED and
 EXCESS_WORDS count events at the input, which pass the burst unit's matching stage first, so a
 read sees every undescribed event and excess word at least five cycles older than its access
-phase.
+phase. LONG_BURSTS counts at the descriptor port, and a read sees every burst whose
+``desc_depth``-th descriptor was taken at least five cycles before its access phase.
 
 == ===================== ========================================================================
 i  Name                  Counts
@@ -463,6 +488,7 @@ i  Name                  Counts
 16 PLOAM_RECEIVED        PLOAMu messages stored
 17 PLOAM_DROPPED         PLOAMu messages dropped
 18 CRC_FAILURES          status records with st_crc_fail set
+19 LONG_BURSTS           bursts of more than ``desc_depth`` descriptors, dropped
 == ===================== ========================================================================
 
 Per-ONU counters
@@ -508,7 +534,8 @@ queue overflows and no output is lost. Note that a descriptor is held until its 
 been parsed, which is about one codeword's decoding time after the burst's end, so the
 descriptors of the bursts still in the decoder count against ``desc_depth``. A scheduler that
 keeps more than ``desc_depth`` descriptors in flight sees ``desc_ready`` low, and a burst whose
-descriptors could not be pushed in time is undescribed. ``pl_ready`` held low
+descriptors could not be pushed in time is undescribed. A burst of more than ``desc_depth``
+descriptors is never received (see bursts longer than the queue). ``pl_ready`` held low
 only fills the PLOAMu FIFO, after which messages are dropped and counted.
 
 Where requests meet
