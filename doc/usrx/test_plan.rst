@@ -231,6 +231,17 @@ Tests
        after their last word
    * - ``desc_full``
      - descriptors far ahead of a late line, with the queue full
+   * - ``long_burst``, ``long_burst_fec``
+     - one ordinary burst, then a burst of ``desc_depth`` + 8 allocations of 0 to 2 words on
+       ONU 9 whose start comes 50 cycles after the descriptor that fills the queue is taken, then
+       six ordinary bursts, each of which must be received and reported with outcome ok. The
+       second test has FEC, DBRu words and a PLOAMu message in the long burst. A descriptor offered
+       and not taken for 20,000 cycles ends either test as a failure. Both run at both sizes.
+   * - ``long_burst_random``
+     - random clean traffic in which one burst in eight has ``desc_depth`` + 1 to three times
+       ``desc_depth`` allocations, with random FEC, DBRu and PLOAMu flags and a start or lost event
+       from 1 to 200 cycles after one of its first ``desc_depth`` descriptors is taken. Every
+       ordinary burst must be reported with outcome ok. It runs at both sizes.
    * - ``review_*``
      - the cases of the design review, each named in its table
    * - ``review_record_bound``

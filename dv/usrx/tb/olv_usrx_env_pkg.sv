@@ -58,6 +58,13 @@ package olv_usrx_env_pkg;
     bit pushed;
     bit event_sent;
 
+    // With start_after set, the event waits for that many of the plan's descriptors to be taken,
+    // then start_delay cycles, and not for the rest
+    int start_after;
+    int start_delay;
+    int taken;
+    longint taken_cycle;
+
     function bit fec();
       return desc.size() > 0 && desc[0].fec;
     endfunction
@@ -395,6 +402,7 @@ package olv_usrx_env_pkg;
     // Observed outputs waiting for the model
     usrx_status_t seen_status[$];
     usrx_report_t seen_report[$];
+    usrx_report_t report_log[$];
     longint seen_report_records[$];
     usrx_frame_t seen_beat[$];
     seen_ploam_t seen_ploam[$];
@@ -684,6 +692,7 @@ package olv_usrx_env_pkg;
       end
       if (vif.br_valid) begin
         seen_report.push_back(vif.br);
+        report_log.push_back(vif.br);
         seen_report_records.push_back(records_seen);
         last_output_cycle = cycle;
         last_report_cycle = cycle;
@@ -1121,6 +1130,8 @@ package olv_usrx_env_pkg;
         while (plans[i].late && !plans[i].event_sent) @(posedge vif.clk);
         foreach (plans[i].desc[j]) begin
           push_desc(plans[i].desc[j]);
+          plans[i].taken++;
+          if (plans[i].taken == plans[i].start_after) plans[i].taken_cycle = cycle;
           if (desc_gap_max > 0) wait_cycles($urandom_range(desc_gap_max, 0));
         end
         plans[i].pushed = 1;
@@ -1138,14 +1149,18 @@ package olv_usrx_env_pkg;
         // A line that waits too long goes ahead, and the burst turns undescribed. Otherwise missed
         // bursts that fill the queue would wait for an event that waits for them.
         stall = 0;
-        while (plan.push && !plan.late && !plan.pushed && stall < StallLimit) begin
-          @(posedge vif.clk);
-          stall++;
-        end
-        if (stall > 0) begin
-          stalls++;
-          if (stall > max_stall) max_stall = stall;
-          if (stall_is_error) error($sformatf("line held %0d cycles for descriptors", stall));
+        if (plan.start_after > 0) begin
+          wait_taken(plan);
+        end else begin
+          while (plan.push && !plan.late && !plan.pushed && stall < StallLimit) begin
+            @(posedge vif.clk);
+            stall++;
+          end
+          if (stall > 0) begin
+            stalls++;
+            if (stall > max_stall) max_stall = stall;
+            if (stall_is_error) error($sformatf("line held %0d cycles for descriptors", stall));
+          end
         end
 
         vif.phy_frame <= plan.frame;
@@ -1177,6 +1192,24 @@ package olv_usrx_env_pkg;
         vif.phy_valid <= 0;
         vif.phy_start <= 0;
       end
+    endtask
+
+    // The event of a plan whose descriptors outrun the queue
+    task wait_taken(usrx_plan plan);
+      int waited = 0;
+      while (plan.taken < plan.start_after && waited < StallLimit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (plan.taken < plan.start_after) begin
+        error($sformatf(
+              "line went ahead with %0d of the %0d descriptors due taken",
+              plan.taken,
+              plan.start_after
+              ));
+        return;
+      end
+      while (cycle < plan.taken_cycle + plan.start_delay) @(posedge vif.clk);
     endtask
 
     task drive_ready();

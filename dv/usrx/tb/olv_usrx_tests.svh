@@ -362,6 +362,115 @@ task automatic test_desc_full();
 endtask
 
 // ---------------------------------------------------------------------------
+// Bursts of more allocations than the descriptor queue holds
+// ---------------------------------------------------------------------------
+
+localparam int QueueHangLimit = 20_000;
+
+// A burst of desc_depth + extra allocations of 0 to 2 words. Its event comes delay cycles after
+// the descriptor that fills the queue is taken, without waiting for the rest.
+function automatic usrx_plan long_burst(int onu, bit fec, bit ploam, bit dbru_on, int extra,
+                                        int delay);
+  int grants[$];
+  bit dbru[$];
+  usrx_plan plan;
+  repeat (TbConfig.desc_depth + extra) begin
+    grants.push_back($urandom_range(2, 0));
+    dbru.push_back(dbru_on && $urandom_range(1, 0));
+  end
+  plan = add(env.builder.burst(onu, fec, ploam, grants, dbru));
+  plan.start_after = TbConfig.desc_depth;
+  plan.start_delay = delay;
+  return plan;
+endfunction
+
+// A descriptor offered and never taken ends the test, which would otherwise sit out the watchdog
+task automatic watch_descriptor_queue();
+  int low = 0;
+  forever begin
+    @(posedge clk);
+    low = (vif.desc_valid && !vif.desc_ready) ? low + 1 : 0;
+    if (low == QueueHangLimit) begin
+      env.error($sformatf(
+                "descriptor offered for %0d cycles and not taken, %0d bursts reported",
+                QueueHangLimit,
+                env.report_log.size()
+                ));
+      env.finish();
+      $finish;
+    end
+  end
+endtask
+
+// Every burst of the list was received and reported with outcome ok
+function automatic void check_received(usrx_plan expected[$]);
+  int found;
+  foreach (expected[i]) begin
+    found = 0;
+    foreach (env.report_log[j])
+    if (env.report_log[j].frame == expected[i].frame &&
+        env.report_log[j].start_time == expected[i].start_time &&
+        env.report_log[j].outcome == OutcomeOk)
+      found++;
+    env.check(found == 1, $sformatf(
+              "burst of frame %0d time %0d reported ok %0d times",
+              expected[i].frame,
+              expected[i].start_time,
+              found
+              ));
+  end
+endfunction
+
+task automatic run_long_bursts(usrx_plan ordinary[$]);
+  fork
+    begin
+      fork
+        watch_descriptor_queue();
+      join_none
+      run_and_check();
+      disable fork;
+    end
+  join
+  check_received(ordinary);
+endtask
+
+// One ordinary burst, a burst of desc_depth + 8 allocations, then six ordinary bursts
+task automatic test_long_burst(bit fec);
+  usrx_plan ordinary[$];
+  void'(add_random(fec, $urandom_range(120, 20)));
+  void'(long_burst(9, fec, fec, fec, 8, 50));
+  for (int i = 0; i < 6; i++) ordinary.push_back(add_random(i % 2, $urandom_range(200, 3)));
+  run_long_bursts(ordinary);
+endtask
+
+// Long bursts of every shape among ordinary traffic; some of them get a lost event
+task automatic test_long_burst_random(int bursts);
+  usrx_plan plan;
+  usrx_plan ordinary[$];
+  int allocs, extra;
+  logic [2:0] flags;
+  env.desc_gap_max  = 2;
+  env.ready_percent = 70;
+  for (int i = 0; i < bursts; i++) begin
+    if (i >= 3 && $urandom_range(7, 0) == 0) begin
+      extra = $urandom_range(2 * TbConfig.desc_depth, 1);
+      flags = $urandom_range(7, 0);
+      plan = long_burst(random_onu(), flags[0], flags[1], flags[2], extra, $urandom_range(200, 1));
+      plan.start_after = $urandom_range(TbConfig.desc_depth, 1);
+      if ($urandom_range(3, 0) == 0) plan.kind = EventLost;
+    end else begin
+      allocs = $urandom_range(TbConfig.desc_depth, 1);
+      plan   = add_random($urandom_range(1, 0), $urandom_range(300, allocs + 2), allocs);
+      ordinary.push_back(plan);
+    end
+    plan.gap = $urandom_range(40, MinStartGap);
+  end
+  run_long_bursts(ordinary);
+  figure("bursts", $sformatf("%0d ordinary and %0d long", ordinary.size(), bursts - ordinary.size()
+         ));
+endtask
+
+// ---------------------------------------------------------------------------
 // Design-review cases
 // ---------------------------------------------------------------------------
 
@@ -1829,6 +1938,9 @@ task automatic run_test(string name);
     "idle_frames": test_idle_frames();
     "ploam_full": test_ploam_full();
     "desc_full": test_desc_full();
+    "long_burst": test_long_burst(0);
+    "long_burst_fec": test_long_burst(1);
+    "long_burst_random": test_long_burst_random(400);
     "review_u1": test_review_u1();
     "review_u2": test_review_u2();
     "review_u3": test_review_u3();
