@@ -17,7 +17,7 @@
 #define OLV_USRX_REG_COUNTER0        0x100u
 
 /* Register arrays */
-#define OLV_USRX_NUM_COUNTERS        19u
+#define OLV_USRX_NUM_COUNTERS        20u
 #define OLV_USRX_NUM_IRQ_CAUSES      8u
 #define OLV_USRX_REG_COUNTER(n)      (OLV_USRX_REG_COUNTER0 + 4u * (n))
 
@@ -75,6 +75,7 @@
 #define OLV_USRX_CNT_PLOAM_RECEIVED     16u
 #define OLV_USRX_CNT_PLOAM_DROPPED      17u
 #define OLV_USRX_CNT_CRC_FAILURES       18u
+#define OLV_USRX_CNT_LONG_BURSTS        19u
 
 /* Report outcomes */
 #define OLV_USRX_OUTCOME_OK           0u

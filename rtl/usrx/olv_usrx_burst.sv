@@ -3,10 +3,12 @@
 // Every pushed descriptor waits in a FIFO for the parser, and each complete burst also leaves a
 // summary (key, FEC flag, data words, running descriptor index) in a short queue. A registered PHY
 // event is compared with all waiting summaries at once, pops the missed ones and its match, and
-// becomes a token for the parser unless it matched nothing and missed nothing. The words of a
-// matched start are then counted down into codewords or FEC-off segments, one stage behind the
-// match so that the cut marker of a truncated burst can take the idle cycle that always precedes a
-// start.
+// becomes a token for the parser unless it matched nothing and missed nothing. A burst that
+// reaches desc_depth descriptors without its last one can never be parsed, so it is dropped: each
+// of its descriptors gets a token of its own as it is pushed, and the parser retires them. The
+// words of a matched start are then counted down into codewords or FEC-off segments, one stage
+// behind the match so that the cut marker of a truncated burst can take the idle cycle that always
+// precedes a start.
 
 module olv_usrx_burst
   import olv_usrx_pkg::*;
@@ -107,14 +109,21 @@ module olv_usrx_burst
   );
 
   // Burst being described
-  logic                   burst_open;
-  logic     [ FrameW-1:0] open_frame;
-  logic     [  TimeW-1:0] open_time;
-  logic                   open_fec;
-  logic     [  DataW-1:0] open_words;
-  logic     [RetireW-1:0] push_index;
-  summary_t               described;
-  logic                   summary_push;
+  logic                      burst_open;
+  logic     [    FrameW-1:0] open_frame;
+  logic     [     TimeW-1:0] open_time;
+  logic                      open_fec;
+  logic     [     DataW-1:0] open_words;
+  logic     [DescCountW-1:0] open_count;
+  logic     [DescCountW-1:0] described_count;
+  logic     [   RetireW-1:0] push_index;
+  summary_t                  described;
+  logic                      summary_push;
+
+  // Burst too long for the queue
+  logic                      burst_drop;
+  logic                      drop_start;
+  logic                      drop_push;
 
   always_comb begin
     described = '0;
@@ -133,14 +142,25 @@ module olv_usrx_burst
     described.end_index = push_index + RetireW'(1);
   end
 
-  assign summary_push = desc_push && desc_in.last;
+  assign described_count = (burst_open ? open_count : '0) + DescCountW'(1);
+
+  // Once the queue holds desc_depth descriptors of one open burst, every older burst has been
+  // retired, so the drop tokens cannot overtake a token of an older burst.
+  assign drop_start = desc_push && !desc_in.last && !burst_drop
+                      && described_count == DescCountW'(DescDepth);
+  assign drop_push = desc_push && (burst_drop || drop_start);
+  assign summary_push = desc_push && desc_in.last && !burst_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_open <= 1'b0;
+      burst_drop <= 1'b0;
+      open_count <= '0;
       push_index <= '0;
     end else if (desc_push) begin
       burst_open <= !desc_in.last;
+      burst_drop <= !desc_in.last && (burst_drop || drop_start);
+      open_count <= burst_drop ? open_count : described_count;
       push_index <= described.end_index;
     end
   end
@@ -275,10 +295,14 @@ module olv_usrx_burst
       if (summary_push) begin
         burst_write <= burst_slot(burst_write, BurstCountW'(1));
       end
-      if (match_event) begin
-        burst_read    <= burst_slot(burst_read, pop_count);
+      if (drop_push) begin
+        retired_index <= described.end_index;
+      end else if (match_event) begin
         retired_index <= matched ? matched_end : missed_end;
-        burst_count   <= burst_count - pop_count + BurstCountW'(summary_push);
+      end
+      if (match_event) begin
+        burst_read  <= burst_slot(burst_read, pop_count);
+        burst_count <= burst_count - pop_count + BurstCountW'(summary_push);
       end else begin
         burst_count <= burst_count + BurstCountW'(summary_push);
       end
@@ -287,30 +311,41 @@ module olv_usrx_burst
 
   // Token FIFO
   //
-  // An undescribed event that retires nothing leaves no token, so every token owns at least one
-  // descriptor still held. A token FIFO as deep as the descriptor FIFO then never overflows, however
-  // often the PHY reports bursts we have no descriptors for.
+  // An undescribed event that retires nothing leaves no token, and a drop token retires the
+  // descriptor pushed with it, so every token owns at least one descriptor still held. A token FIFO
+  // as deep as the descriptor FIFO then never overflows, however often the PHY reports bursts we
+  // have no descriptors for.
   token_t                   token_new;
   logic   [TokenCountW-1:0] token_count;
   logic                     token_full;
+  logic                     event_push;
   logic                     token_push;
   logic                     token_pop;
 
+  // A dropped burst leaves no summary, so no event can push a token in the same cycle
   always_comb begin
     token_new = '0;
-    if (!matched) begin
-      token_new.kind = TokenUndescribed;
-    end else if (match_start) begin
-      token_new.kind = TokenReceived;
+    if (drop_push) begin
+      token_new.kind       = TokenUndescribed;
+      token_new.retire     = described.end_index - retired_index;
+      token_new.frame      = described.frame;
+      token_new.start_time = described.start_time;
     end else begin
-      token_new.kind = TokenLost;
+      if (!matched) begin
+        token_new.kind = TokenUndescribed;
+      end else if (match_start) begin
+        token_new.kind = TokenReceived;
+      end else begin
+        token_new.kind = TokenLost;
+      end
+      token_new.retire     = retire;
+      token_new.frame      = match_frame;
+      token_new.start_time = match_time;
     end
-    token_new.retire     = retire;
-    token_new.frame      = match_frame;
-    token_new.start_time = match_time;
   end
 
-  assign token_push = match_event && (matched || (missed != '0));
+  assign event_push = match_event && (matched || (missed != '0));
+  assign token_push = event_push || drop_push;
   assign token_pop  = token_valid && token_ready;
 
   olv_usrx_fifo #(
@@ -468,6 +503,7 @@ module olv_usrx_burst
       word_valid         <= beat_valid;
       events.excess      <= excess_word;
       events.undescribed <= match_event && !matched;
+      events.long_burst  <= drop_start;
     end
   end
 
@@ -542,6 +578,32 @@ module olv_usrx_burst
 
   olv_usrx_burst_no_desc_in_reset_a :
   assert property (@(posedge clk) !rst_n |-> !desc_ready);
+
+  // Long bursts
+  olv_usrx_burst_drop_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_push |-> burst_count == '0 && !event_push && !summary_push);
+
+  olv_usrx_burst_drop_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_start |-> desc_count == DescCountW'(DescDepth - 1) && !desc_pop);
+
+  olv_usrx_burst_drop_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_start |-> token_new.retire == RetireW'(DescDepth));
+
+  olv_usrx_burst_drop_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_push && burst_drop |-> token_new.retire == RetireW'(1));
+
+  olv_usrx_burst_drop_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   burst_drop && match_event |-> !matched && missed == '0);
+
+  olv_usrx_burst_open_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   burst_open && !burst_drop |-> open_count != '0 &&
+                   open_count < DescCountW'(DescDepth));
 `endif
 
 endmodule

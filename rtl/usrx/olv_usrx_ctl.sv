@@ -45,7 +45,7 @@ module olv_usrx_ctl
   localparam int unsigned SumW = ((CounterW > CountW) ? CounterW : CountW) + 1;
 
   // Global counters
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 20;
   localparam int unsigned CounterIndexW = 5;
   localparam int unsigned CounterBursts = 0;
   localparam int unsigned CounterLost = 1;
@@ -66,6 +66,7 @@ module olv_usrx_ctl
   localparam int unsigned CounterPloamReceived = 16;
   localparam int unsigned CounterPloamDropped = 17;
   localparam int unsigned CounterCrcFailures = 18;
+  localparam int unsigned CounterLongBursts = 19;
 
   // Per-ONU fields, lowest bits first in the RAM word
   localparam int unsigned NumFields = 4;
@@ -384,6 +385,7 @@ module olv_usrx_ctl
     increment[CounterPloamReceived]     = CountW'(fs_events_q.ploam_received);
     increment[CounterPloamDropped]      = CountW'(fs_events_q.ploam_dropped);
     increment[CounterCrcFailures]       = CountW'(crc_failure_q);
+    increment[CounterLongBursts]        = CountW'(burst_events_q.long_burst);
   end
 
   // A clear lands one cycle after its write and drops the increments in the input stage, which

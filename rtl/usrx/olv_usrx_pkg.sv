@@ -260,6 +260,7 @@ package olv_usrx_pkg;
   typedef struct packed {
     logic undescribed;
     logic excess;
+    logic long_burst;
   } usrx_burst_events_t;
 
   typedef struct packed {

@@ -136,6 +136,9 @@ module tb;
     CovBackToBack,
     CovUndescribedSilent,
     CovUndescribedRetire,
+    CovTooLong,
+    CovTooLongEvent,
+    CovExactDepth,
     CovCount
   } cov_e;
 
@@ -144,7 +147,13 @@ module tb;
   burst_t      waiting            [       $];
   burst_t      open_burst;
   bit          open_valid;
+  bit          open_drop;
   usrx_desc_t  held               [       $];
+  bit          held_dropped       [       $];
+  burst_t      dropped_last;
+  bit          dropped_any;
+  int unsigned model_long;
+  int unsigned seen_long;
   usrx_token_t expected_tokens    [       $];
   usrx_word_t  expected_beats     [       $];
   usrx_word_t  line               [       $];
@@ -271,6 +280,10 @@ module tb;
       if (open_valid && open_burst.frame == frame && open_burst.start_time == start_time) begin
         cov[CovUndescribedOpen]++;
       end
+      if ((dropped_any && dropped_last.frame == frame && dropped_last.start_time == start_time)
+          || (open_drop && open_burst.frame == frame && open_burst.start_time == start_time)) begin
+        cov[CovTooLongEvent]++;
+      end
     end
 
     token            = '0;
@@ -333,10 +346,14 @@ module tb;
     endcase
   endfunction
 
+  // A burst of more than desc_depth descriptors is dropped once its desc_depth-th is taken: the
+  // held ones are retired by one token, and every later one by a token of its own
   function automatic void model_push(input usrx_desc_t desc, input bit event_now,
                                      input logic [FrameW-1:0] frame,
                                      input logic [TimeW-1:0] start_time);
+    usrx_token_t token;
     held.push_back(desc);
+    held_dropped.push_back(open_drop);
     if (!open_valid) begin
       open_burst.frame      = desc.frame;
       open_burst.start_time = desc.start_time;
@@ -344,15 +361,46 @@ module tb;
       open_burst.data_words = 2 + (desc.ploam ? 12 : 0);
       open_burst.count      = 0;
       open_valid            = 1'b1;
+      open_drop             = 1'b0;
     end
     open_burst.data_words += desc.grant;
     open_burst.count++;
+
+    token            = '0;
+    token.kind       = TokenUndescribed;
+    token.frame      = open_burst.frame;
+    token.start_time = open_burst.start_time;
+    if (open_drop) begin
+      token.retire = RetireW'(1);
+      expected_tokens.push_back(token);
+    end else if (!desc.last && open_burst.count == DescDepth) begin
+      // Every older burst must have been retired by now
+      checks++;
+      if (held.size() != DescDepth) begin
+        errors++;
+        $error("%0t: long burst: %0d descriptors held at its drop", $time, held.size());
+      end
+      open_drop    = 1'b1;
+      token.retire = RetireW'(DescDepth);
+      expected_tokens.push_back(token);
+      foreach (held_dropped[index]) held_dropped[index] = 1'b1;
+      model_long++;
+      cov[CovTooLong]++;
+    end
+
     if (desc.last) begin
       if (event_now && open_burst.frame == frame && open_burst.start_time == start_time) begin
         cov[CovSameCyclePush]++;
       end
-      waiting.push_back(open_burst);
+      if (open_drop) begin
+        dropped_last = open_burst;
+        dropped_any  = 1'b1;
+      end else begin
+        if (open_burst.count == DescDepth) cov[CovExactDepth]++;
+        waiting.push_back(open_burst);
+      end
       open_valid = 1'b0;
+      open_drop  = 1'b0;
       described_bursts++;
       if (waiting.size() == BurstDepth) cov[CovSummaryFull]++;
     end
@@ -361,10 +409,15 @@ module tb;
   function automatic void model_clear();
     waiting.delete();
     held.delete();
+    held_dropped.delete();
     expected_tokens.delete();
     expected_beats.delete();
     parser_work.delete();
     open_valid         = 1'b0;
+    open_drop          = 1'b0;
+    dropped_any        = 1'b0;
+    model_long         = 0;
+    seen_long          = 0;
     rx_mode            = RxIdle;
     rx_completed       = 1'b0;
     since_reset        = 1'b0;
@@ -393,6 +446,7 @@ module tb;
     usrx_word_t  expected;
     usrx_token_t token;
     usrx_desc_t  desc;
+    bit          dropped;
 
     desc_taken = 1'b0;
     if (!rst_n) begin
@@ -450,7 +504,9 @@ module tb;
       if (alloc_valid && alloc_ready) begin
         total_pops++;
         check(held.size() > 0, "descriptor popped that was never pushed");
+        dropped = 1'b0;
         if (held.size() > 0) begin
+          dropped = held_dropped.pop_front();
           desc = held.pop_front();
           check(alloc_out == desc, $sformatf(
                 "descriptor %0d: alloc_id %h, expected %h",
@@ -464,7 +520,7 @@ module tb;
           if (parser_work[0] > 0) begin
             parser_work[0]--;
             if (parser_work[0] == 0) begin
-              check(alloc_out.last, "retired descriptors end on a burst boundary");
+              check(alloc_out.last || dropped, "retired descriptors end on a burst boundary");
               void'(parser_work.pop_front());
             end
           end else if (alloc_out.last) begin
@@ -516,6 +572,7 @@ module tb;
 
       if (events.excess) seen_excess++;
       if (events.undescribed) seen_undescribed++;
+      if (events.long_burst) seen_long++;
     end
   end
 
@@ -530,7 +587,8 @@ module tb;
     FateLost,
     FateMissed,
     FateOpen,
-    FateSameCycle
+    FateSameCycle,
+    FateTooLong
   } fate_e;
 
   typedef struct {
@@ -614,10 +672,12 @@ module tb;
     else if (roll < 64) fate = FateLong;
     else if (roll < 74) fate = FateLost;
     else if (roll < 84) fate = FateMissed;
-    else if (roll < 92) fate = allow_open ? FateOpen : FateFull;
-    else fate = allow_open ? FateSameCycle : FateFull;
+    else if (roll < 90) fate = allow_open ? FateOpen : FateFull;
+    else if (roll < 96) fate = allow_open ? FateSameCycle : FateFull;
+    else fate = FateTooLong;
     descriptors = $urandom_range(1, 4);
     if (fate == FateOpen && descriptors < 2) descriptors = 2;
+    if (fate == FateTooLong) descriptors = $urandom_range(DescDepth + 1, 3 * DescDepth);
     add_burst(fate, descriptors, 0, ($urandom_range(4) == 0) ? 160 : 40, $urandom_range(99) < 60);
   endfunction
 
@@ -794,7 +854,9 @@ module tb;
       end
       default:   ;
     endcase
-    send_event(burst.fate != FateLost, burst.frame, burst.start_time, words);
+    // A dropped burst's event is undescribed, whether a start or a lost one
+    send_event(burst.fate != FateLost && !(burst.fate == FateTooLong && $urandom_range(2) == 0),
+               burst.frame, burst.start_time, words);
     if (burst.fate == FateOpen) released[index] = 1'b1;
     if (burst.fate inside {FateShort, FateBoundary}) no_stray = 1'b1;
   endtask
@@ -827,7 +889,8 @@ module tb;
     waited = 0;
     while ((expected_tokens.size() > 0 || expected_beats.size() > 0 || held.size() > 0
             || parser_work.size() > 0 || seen_excess != model_excess
-            || seen_undescribed != model_undescribed) && waited < DrainWait) begin
+            || seen_undescribed != model_undescribed || seen_long != model_long)
+           && waited < DrainWait) begin
       phy_idle(1);
       waited++;
     end
@@ -845,6 +908,8 @@ module tb;
           seen_undescribed,
           model_undescribed
           ));
+    check(seen_long == model_long, $sformatf(
+          "%s: %0d long bursts counted, %0d expected", what, seen_long, model_long));
     check(!token_valid && !alloc_valid, {what, ": queues empty"});
   endtask
 
@@ -903,6 +968,8 @@ module tb;
     add_burst(FateSameCycle, 2, 0, 20, 1'b0);
     add_burst(FateMissed, 1, 0, 20, 1'b1);
     add_burst(FateFull, 2, 0, 30, 1'b0);
+    add_burst(FateTooLong, DescDepth + 3, 0, 20, 1'b1);
+    add_burst(FateFull, 2, 0, 30, 1'b1);
     add_burst(FateMissed, 2, 0, 30, 1'b1);
     run_plan(first, 0);
     drain("basic");
@@ -1136,6 +1203,70 @@ module tb;
     require(CovMatchedStart, 20);
   endtask
 
+  // Bursts of more than desc_depth descriptors among ordinary ones: the first round is four
+  // queues long with GrantSizes of 0 to 2 and six bursts behind it. The bursts around a dropped
+  // one must be received as usual.
+  task automatic test_long();
+    int unsigned first;
+    int unsigned matched_before;
+    int unsigned waited;
+    int unsigned token_saved;
+    desc_rate  = 90;
+    token_rate = 90;
+    alloc_rate = 80;
+    for (int unsigned round = 0; round < 8; round++) begin
+      first = plan_base + plan.size();
+      matched_before = cov[CovMatchedStart];
+      add_burst(FateFull, $urandom_range(1, 3), 0, 40, 1'($urandom));
+      case (round)
+        0: add_burst(FateTooLong, 4 * DescDepth, 0, 2, 1'b0);
+        1: add_burst(FateTooLong, DescDepth + 1, 0, 40, 1'b1);
+        2: add_burst(FateFull, DescDepth, 0, 20, 1'b1);
+        default: add_burst(FateTooLong, $urandom_range(DescDepth + 1, 5 * DescDepth), 0, 60,
+                           1'($urandom));
+      endcase
+      for (int unsigned index = 0; index < 6; index++) begin
+        add_burst(FateFull, $urandom_range(1, 3), 0, 40, 1'($urandom));
+      end
+      run_plan(first, 0);
+      drain($sformatf("long, round %0d", round));
+      check(cov[CovMatchedStart] - matched_before == ((round == 2) ? 8 : 7), $sformatf(
+            "long, round %0d: %0d bursts received", round, cov[CovMatchedStart] - matched_before));
+    end
+
+    // The parser stalled: the queue holds desc_depth descriptors of the burst with one token for
+    // them, and desc_ready stays low until the parser retires some
+    token_saved = token_rate;
+    token_rate  = 0;
+    first       = plan_base + plan.size();
+    add_burst(FateTooLong, DescDepth + 5, 0, 20, 1'b1);
+    add_burst(FateFull, 2, 0, 40, 1'b1);
+    waited = 0;
+    while (held.size() < DescDepth && waited < DescribeWait) begin
+      phy_idle(1);
+      waited++;
+    end
+    phy_idle(50);
+    check(held.size() == DescDepth && expected_tokens.size() == 1 && !desc_ready, $sformatf(
+          "long, stalled: %0d descriptors and %0d tokens held, desc_ready %b",
+          held.size(),
+          expected_tokens.size(),
+          desc_ready
+          ));
+    token_rate = token_saved;
+    run_plan(first, 0);
+    drain("long, stalled");
+
+    // Mixed with the random traffic
+    random_phase(100, 10);
+    drain("long, random");
+
+    require(CovTooLong, 9);
+    require(CovTooLongEvent, 5);
+    require(CovExactDepth, 1);
+    require(CovDescFull, 1);
+  endtask
+
   string test_name;
 
   initial begin
@@ -1177,6 +1308,7 @@ module tb;
       "random": test_random();
       "wrap":   test_wrap();
       "reset":  test_reset();
+      "long":   test_long();
       default:  check(1'b0, {"unknown test ", test_name});
     endcase
 

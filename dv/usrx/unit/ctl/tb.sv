@@ -4,7 +4,7 @@ module tb;
   import olv_usrx_pkg::*;
 
   localparam int unsigned NumDuts = 2;
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 20;
   localparam int unsigned NumFields = 4;
   localparam int unsigned HistoryDepth = 8;
   localparam int unsigned MaxOnu = 1024;
@@ -55,6 +55,7 @@ module tb;
   localparam int unsigned PloamReceived = 16;
   localparam int unsigned PloamDropped = 17;
   localparam int unsigned CrcFailures = 18;
+  localparam int unsigned LongBursts = 19;
 
   localparam int unsigned OnuCount[NumDuts] = '{SmallConfig.num_onu, FullConfig.num_onu};
   localparam longint CounterMax[NumDuts] = '{
@@ -248,6 +249,7 @@ module tb;
     amount[PloamReceived] = fs_events.ploam_received;
     amount[PloamDropped] = fs_events.ploam_dropped;
     amount[CrcFailures] = status_valid && status.crc_fail;
+    amount[LongBursts] = burst_events.long_burst;
   endfunction
 
   function automatic logic [7:0] causes();
@@ -565,7 +567,7 @@ module tb;
     if (inject) begin
       inject = 1'b0;
       since_received = 0;
-      burst_events <= '{undescribed: 1'b1, excess: 1'b1};
+      burst_events <= '{undescribed: 1'b1, excess: 1'b1, long_burst: 1'b1};
       fs_events <= '{ploam_received: 1'b1, ploam_dropped: 1'b1};
       report_valid <= 1'b1;
       report <= '{
@@ -598,7 +600,11 @@ module tb;
         };
       end
       frame_start <= chance(event_percent);
-      burst_events <= '{undescribed: chance(event_percent / 4), excess: chance(event_percent)};
+      burst_events <= '{
+          undescribed: chance(event_percent / 4),
+          excess: chance(event_percent),
+          long_burst: chance(event_percent / 4)
+      };
       fs_events <= '{
           ploam_received: chance(event_percent / 2),
           ploam_dropped: chance(event_percent / 4)
@@ -764,7 +770,7 @@ module tb;
     apb_read(12'h014);
     check(read_value[0] == 0 && read_value[1] == 0, "unmapped reads 0");
     apb_read(12'h034);
-    apb_read(12'h14C);
+    apb_read(12'h150);
     apb_read(12'hFFC);
     apb_read(12'h102);
     apb_write(12'h018, 32'hFFFF);

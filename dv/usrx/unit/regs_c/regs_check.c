@@ -18,8 +18,8 @@ _Static_assert(OLV_USRX_REG_ONU_CW_FAILED == 0x028u, "ONU_CW_FAILED");
 _Static_assert(OLV_USRX_REG_ONU_BIP == 0x02Cu, "ONU_BIP");
 _Static_assert(OLV_USRX_REG_ONU_HEC == 0x030u, "ONU_HEC");
 _Static_assert(OLV_USRX_REG_COUNTER0 == 0x100u, "COUNTER0");
-_Static_assert(OLV_USRX_REG_COUNTER(18) == 0x148u, "COUNTER18");
-_Static_assert(OLV_USRX_NUM_COUNTERS == 19u, "counters");
+_Static_assert(OLV_USRX_REG_COUNTER(19) == 0x14Cu, "COUNTER19");
+_Static_assert(OLV_USRX_NUM_COUNTERS == 20u, "counters");
 _Static_assert(OLV_USRX_NUM_IRQ_CAUSES == 8u, "causes");
 _Static_assert(OLV_USRX_ID_VALUE == 0x55535258u, "ID value");
 
@@ -65,7 +65,8 @@ _Static_assert(OLV_USRX_CNT_DELINEATION_LOSSES == 15u, "DELINEATION_LOSSES");
 _Static_assert(OLV_USRX_CNT_PLOAM_RECEIVED == 16u, "PLOAM_RECEIVED");
 _Static_assert(OLV_USRX_CNT_PLOAM_DROPPED == 17u, "PLOAM_DROPPED");
 _Static_assert(OLV_USRX_CNT_CRC_FAILURES == 18u, "CRC_FAILURES");
-_Static_assert(OLV_USRX_CNT_CRC_FAILURES + 1u == OLV_USRX_NUM_COUNTERS, "last counter");
+_Static_assert(OLV_USRX_CNT_LONG_BURSTS == 19u, "LONG_BURSTS");
+_Static_assert(OLV_USRX_CNT_LONG_BURSTS + 1u == OLV_USRX_NUM_COUNTERS, "last counter");
 
 /* Outcomes and reset values */
 _Static_assert(OLV_USRX_OUTCOME_OK == 0u && OLV_USRX_OUTCOME_HEADER_FAIL == 1u, "outcomes");
