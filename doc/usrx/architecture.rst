@@ -56,6 +56,18 @@ the parser saying how many descriptors to retire first and what happened to the 
 burst. Keeping the summaries apart from the descriptors lets an event retire any number of old
 bursts in one cycle, while the parser works through their descriptors later at its own pace.
 
+A burst can have more descriptors than the FIFO holds, and such a burst would never be parsed,
+because only its last descriptor makes it a waiting burst. We count the descriptors of the open
+burst, and when its ``desc_depth``-th one is pushed without ``desc_last`` we drop it. At that
+moment the FIFO holds nothing but this burst, so every older burst already has its token and the
+burst unit can hand the parser a token of its own straight away: an undescribed token that
+retires the ``desc_depth`` held descriptors. Each later descriptor of the burst is pushed with a
+token that retires just that one, and the burst never leaves a summary. The parser treats these
+like missed descriptors, so they get empty records and the last one a missed report, and the
+queue frees up without waiting for any event. No event can push a token in the same cycle,
+because no summary is waiting while a burst is being dropped. Each drop token still owns a held
+descriptor, so the token FIFO keeps its bound. The drop is counted in LONG_BURSTS.
+
 The descriptor and token queues, like the delay buffer's codeword records, are instances of the
 block's one FIFO (``olv_usrx_fifo``). It keeps up to 4,096 bits in flip-flops, where a push is at
 the head in the next cycle. A larger FIFO goes into the 1R1W RAM wrapper and prefetches its oldest
@@ -136,7 +148,7 @@ port.
 Control unit
 ------------
 
-The APB registers, the 19 global counters and the interrupt logic are flip-flops. The per-ONU
+The APB registers, the 20 global counters and the interrupt logic are flip-flops. The per-ONU
 counters sit in one single-port RAM of 256 entries of four 32-bit counters. A valid bit per ONU,
 cleared by reset, makes an entry that has not been written since read as zero, so no clearing
 sweep is needed after reset. Each report of a received burst becomes one read-modify-write, and

@@ -142,3 +142,12 @@ are listed in the block's section of ``dv/regress.list``.
      - The specification bounds events at the input (undescribed events and excess words) at
        five cycles before a read sees them.
      - ``race_excess_words``, ``race_counter_clear``
+   * - A burst of more allocations than the descriptor queue holds (40 with a queue of 32, as the
+       allocator puts every T-CONT of an ONU in one burst). The queue fills with its descriptors,
+       which are popped only when parsed, and the burst is waiting only once its last descriptor
+       is pushed. ``desc_ready`` stays low for good and every later event is undescribed.
+     - high
+     - Such a burst is dropped when its ``desc_depth``-th descriptor arrives without
+       ``desc_last``. Its descriptors are retired by tokens of the burst unit's own, with empty
+       records and a missed report, and counted in LONG_BURSTS.
+     - ``long_burst``, ``long_burst_fec``, ``long_burst_random``, burst unit test (long)
