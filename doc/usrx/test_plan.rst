@@ -54,8 +54,9 @@ the table below has no hit.
 
 The table gives every covergroup, coverpoint and bin, and the directed tests that hit each bin
 in the regression. The random tests (``random`` and ``random_short`` at both sizes) also hit every
-bin except the reset phases, lost events for keys nobody described, cuts by lost events and long
-runs of minimum bursts, so they are not named in the table.
+bin except the reset phases, lost events for keys nobody described, cuts by lost events, long
+runs of minimum bursts and bursts longer than the descriptor queue, so they are not named in the
+table.
 
 ``cg_codeword`` is sampled for every codeword the model decodes whole, with its number of symbol
 errors and where they lie (data symbols only, or parity symbols only). ``cg_last_codeword`` is
@@ -66,6 +67,11 @@ the 10 words of the shortest FS burst (a header and a trailer), and ``full`` is 
 ``cg_burst`` is sampled for every report the model predicts, with the burst's FEC bit.
 ``cg_phy_event`` is sampled for every event the model takes, and its ``cut_by`` coverpoint counts
 an event that ended a burst in progress, by the event's kind.
+
+``cg_long_burst`` is sampled for every burst of more than ``desc_depth`` descriptors that the
+model drops and whose event it sees, with the descriptors beyond ``desc_depth``, where the event
+fell (before the ``desc_depth``-th descriptor was taken, before the last one, or after it) and
+whether it was a lost event.
 
 ``cg_hec`` is sampled for every FS and XGEM header that the model decodes, with the number of bits
 in which it differs from the header as built and the decoder's result (failed, or the bits
@@ -119,6 +125,15 @@ started, with what the model still had in flight.
      - the same four kinds
      - ``truncated`` (``matched_start``, ``undescribed_start``, ``undescribed_lost``),
        ``cover_corners`` (``matched_lost``)
+   * - ``cg_long_burst.extra``
+     - ``one`` (1), ``within_depth`` (2 to ``desc_depth``), ``beyond_depth`` (more)
+     - ``long_burst`` (``within_depth``), ``long_burst_random``
+   * - ``cg_long_burst.event_order``
+     - ``before_drop``, ``before_last``, ``after_last``
+     - ``long_burst_random``
+   * - ``cg_long_burst.event_kind``
+     - ``start``, ``lost``
+     - ``long_burst`` (``start``), ``long_burst_random``
    * - ``cg_hec.width``
      - ``fs``, ``xgem``
      - most tests
@@ -233,15 +248,20 @@ Tests
      - descriptors far ahead of a late line, with the queue full
    * - ``long_burst``, ``long_burst_fec``
      - one ordinary burst, then a burst of ``desc_depth`` + 8 allocations of 0 to 2 words on
-       ONU 9 whose start comes 50 cycles after the descriptor that fills the queue is taken, then
-       six ordinary bursts, each of which must be received and reported with outcome ok. The
-       second test has FEC, DBRu words and a PLOAMu message in the long burst. A descriptor offered
-       and not taken for 20,000 cycles ends either test as a failure. Both run at both sizes.
+       ONU 9 whose start comes 50 cycles after its ``desc_depth``-th descriptor is taken, then six
+       ordinary bursts, one of exactly ``desc_depth`` allocations. The long burst must be dropped
+       as the specification's section on bursts longer than the queue says, and each ordinary
+       burst after it must be reported with outcome ok. The second test has FEC, DBRu words and a
+       PLOAMu message in the long burst. The queue limits are checked strictly, and a descriptor
+       offered and not taken for 20,000 cycles ends either test as a failure. Both run at both
+       sizes.
    * - ``long_burst_random``
-     - random clean traffic in which one burst in eight has ``desc_depth`` + 1 to three times
-       ``desc_depth`` allocations, with random FEC, DBRu and PLOAMu flags and a start or lost event
-       from 1 to 200 cycles after one of its first ``desc_depth`` descriptors is taken. Every
-       ordinary burst must be reported with outcome ok. It runs at both sizes.
+     - random clean traffic of 1 to ``desc_depth`` allocations a burst, in which one burst in eight
+       has ``desc_depth`` + 1 to three times ``desc_depth`` allocations, with random FEC, DBRu and
+       PLOAMu flags. The long bursts take turns in length and in when their start or lost event
+       comes: before the ``desc_depth``-th descriptor is taken, just after it, or 100 to 200
+       cycles after it. Every ordinary burst must be reported with outcome ok. It runs at both
+       sizes.
    * - ``review_*``
      - the cases of the design review, each named in its table
    * - ``review_record_bound``

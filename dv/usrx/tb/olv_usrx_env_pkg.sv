@@ -460,6 +460,9 @@ package olv_usrx_env_pkg;
     seen_frame_t cover_frames[$];
     seen_burst_t cover_bursts[$];
     seen_event_t cover_events[$];
+    seen_long_t cover_long_bursts[$];
+    int long_orders[3];
+    int long_lost;
     cover_ploam_t cover_ploams[$];
     cover_gap_t cover_gaps[$];
     reset_phase_e cover_resets[$];
@@ -1034,6 +1037,12 @@ package olv_usrx_env_pkg;
       while (model.seen_frames.size() > 0) cover_frames.push_back(model.seen_frames.pop_front());
       while (model.seen_bursts.size() > 0) cover_bursts.push_back(model.seen_bursts.pop_front());
       while (model.seen_events.size() > 0) cover_events.push_back(model.seen_events.pop_front());
+      while (model.seen_long_bursts.size() > 0) begin
+        seen_long_t burst = model.seen_long_bursts.pop_front();
+        long_orders[burst.order]++;
+        long_lost += burst.lost;
+        cover_long_bursts.push_back(burst);
+      end
       for (; model.ploam_cuts > 0; model.ploam_cuts--)
       cover_ploams.push_back('{PloamDroppedCut, 0});
     endfunction

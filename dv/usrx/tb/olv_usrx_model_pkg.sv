@@ -12,7 +12,7 @@ package olv_usrx_model_pkg;
   localparam int ParityPerCw = int'(CwParityWords);
   localparam int LineWordsPerCw = int'(CwWords);
 
-  localparam int NumCounters = 19;
+  localparam int NumCounters = 20;
   localparam int NumOnuCounters = 4;
 
   typedef enum int {
@@ -34,7 +34,8 @@ package olv_usrx_model_pkg;
     CntDelineationLosses,
     CntPloamReceived,
     CntPloamDropped,
-    CntCrcFailures
+    CntCrcFailures,
+    CntLongBursts
   } counter_e;
 
   typedef enum int {
@@ -113,6 +114,19 @@ package olv_usrx_model_pkg;
     bit         cut;
   } seen_event_t;
 
+  // Where the event of a dropped burst fell among its descriptors
+  typedef enum int {
+    LongEventBeforeDrop,
+    LongEventBeforeLast,
+    LongEventAfterLast
+  } long_event_e;
+
+  typedef struct {
+    int          extra;
+    long_event_e order;
+    bit          lost;
+  } seen_long_t;
+
   // records counts the status records up to the burst's last one
   typedef struct {
     usrx_report_t report;
@@ -123,6 +137,10 @@ package olv_usrx_model_pkg;
   // One burst as described: its descriptors in push order
   class usrx_burst;
     usrx_desc_t desc[$];
+    bit dropped;
+    bit event_seen;
+    long_event_e event_order;
+    bit event_lost;
 
     function logic [FrameW-1:0] frame();
       return desc[0].frame;
@@ -156,6 +174,7 @@ package olv_usrx_model_pkg;
     // Descriptor side
     usrx_burst waiting[$];
     usrx_burst building;
+    usrx_burst dropped[$];
     longint descriptors_taken;
     longint records_predicted;
 
@@ -195,6 +214,7 @@ package olv_usrx_model_pkg;
     seen_frame_t seen_frames[$];
     seen_burst_t seen_bursts[$];
     seen_event_t seen_events[$];
+    seen_long_t seen_long_bursts[$];
     int ploam_cuts;
 
     // Data words of failed codewords, of the burst being parsed
@@ -222,6 +242,7 @@ package olv_usrx_model_pkg;
       idle_port = IdlePortDefault;
       waiting.delete();
       building = null;
+      dropped.delete();
       current = null;
       line_state = LineExcess;
       line_words.delete();
@@ -274,10 +295,52 @@ package olv_usrx_model_pkg;
         descriptors_taken++;
         if (building == null) building = new();
         building.desc.push_back(desc);
+        if (building.dropped) push_record(empty_record(desc), cycle);
+        else if (building.desc.size() == config_.desc_depth && !desc.last) drop_burst(cycle);
         if (desc.last) begin
-          waiting.push_back(building);
+          if (building.dropped) close_dropped(cycle);
+          else waiting.push_back(building);
           building = null;
         end
+      end
+    endfunction
+
+    // A burst of more than desc_depth descriptors, known at its desc_depth-th: empty records for
+    // the descriptors held now and for each one still to come, no event needed
+    function void drop_burst(longint cycle);
+      building.dropped = 1;
+      foreach (building.desc[i]) push_record(empty_record(building.desc[i]), cycle);
+      bump(CntLongBursts);
+    endfunction
+
+    // Its last descriptor taken: the missed report, and the burst kept only to cover its event
+    function void close_dropped(longint cycle);
+      report_retired(building, OutcomeMissed, cycle);
+      if (building.event_seen) sample_long(building);
+      else dropped.push_back(building);
+    endfunction
+
+    function void sample_long(usrx_burst burst);
+      seen_long_bursts.push_back('{burst.desc.size() - config_.desc_depth, burst.event_order,
+                                 burst.event_lost});
+    endfunction
+
+    // The undescribed event of a dropped burst, or of one still being pushed
+    function void note_long_event(usrx_phy_t phy);
+      while (dropped.size() > 0 && key_older(
+          dropped[0].frame(), dropped[0].start_time(), phy.frame, phy.start_time
+      ))
+      void'(dropped.pop_front());
+      if (dropped.size() > 0 && dropped[0].frame() == phy.frame &&
+          dropped[0].start_time() == phy.start_time) begin
+        dropped[0].event_order = LongEventAfterLast;
+        dropped[0].event_lost  = phy.lost;
+        sample_long(dropped.pop_front());
+      end else if (building != null && !building.event_seen && building.frame() == phy.frame &&
+                   building.start_time() == phy.start_time) begin
+        building.event_seen  = 1;
+        building.event_order = building.dropped ? LongEventBeforeLast : LongEventBeforeDrop;
+        building.event_lost  = phy.lost;
       end
     endfunction
 
@@ -307,6 +370,7 @@ package olv_usrx_model_pkg;
         end
       end else begin
         seen.kind = phy.lost ? PhyUndescribedLost : PhyUndescribedStart;
+        note_long_event(phy);
         bump(CntUndescribed);
         irq_causes[IrqUndescribed] = 1;
         if (phy.start) line_state = LineUndescribed;
@@ -339,6 +403,10 @@ package olv_usrx_model_pkg;
     // Lost and missed bursts: empty records, a report with every count 0
     function void retire_burst(usrx_burst burst, usrx_outcome_e outcome, longint cycle);
       foreach (burst.desc[i]) push_record(empty_record(burst.desc[i]), cycle);
+      report_retired(burst, outcome, cycle);
+    endfunction
+
+    function void report_retired(usrx_burst burst, usrx_outcome_e outcome, longint cycle);
       exp_report.push_back('{base_report(burst, outcome), cycle, records_predicted});
       seen_bursts.push_back('{burst.desc[0].fec, outcome});
       bump(outcome == OutcomeLost ? CntLost : CntMissed);

@@ -434,13 +434,29 @@ task automatic run_long_bursts(usrx_plan ordinary[$]);
   check_received(ordinary);
 endtask
 
-// One ordinary burst, a burst of desc_depth + 8 allocations, then six ordinary bursts
+// One ordinary burst, a burst of desc_depth + 8 allocations, then six ordinary bursts, one of
+// which has exactly desc_depth allocations
 task automatic test_long_burst(bit fec);
   usrx_plan ordinary[$];
+  int grants[$];
+  bit dbru[$];
+  env.strict_queue_limits = 1;
   void'(add_random(fec, $urandom_range(120, 20)));
   void'(long_burst(9, fec, fec, fec, 8, 50));
-  for (int i = 0; i < 6; i++) ordinary.push_back(add_random(i % 2, $urandom_range(200, 3)));
+  for (int i = 0; i < 6; i++) begin
+    if (i == 3) begin
+      repeat (TbConfig.desc_depth) begin
+        grants.push_back($urandom_range(4, 0));
+        dbru.push_back($urandom_range(1, 0));
+      end
+      ordinary.push_back(add(env.builder.burst(random_onu(), i % 2, 0, grants, dbru)));
+    end else begin
+      ordinary.push_back(add_random(i % 2, $urandom_range(200, 3)));
+    end
+  end
   run_long_bursts(ordinary);
+  env.check(env.model.counters[CntLongBursts] == 1 && env.model.counters[CntUndescribed] == 1,
+            "long burst: not dropped once with its start undescribed in the model");
 endtask
 
 // Long bursts of every shape among ordinary traffic; some of them get a lost event
@@ -448,16 +464,30 @@ task automatic test_long_burst_random(int bursts);
   usrx_plan plan;
   usrx_plan ordinary[$];
   int allocs, extra;
+  int long_count = 0;
   logic [2:0] flags;
   env.desc_gap_max  = 2;
   env.ready_percent = 70;
   for (int i = 0; i < bursts; i++) begin
     if (i >= 3 && $urandom_range(7, 0) == 0) begin
-      extra = $urandom_range(2 * TbConfig.desc_depth, 1);
+      // Lengths and event times in turn, so that every class comes up
+      case (long_count % 3)
+        0: extra = 1;
+        1: extra = $urandom_range(TbConfig.desc_depth, 2);
+        default: extra = $urandom_range(2 * TbConfig.desc_depth, TbConfig.desc_depth + 1);
+      endcase
       flags = $urandom_range(7, 0);
-      plan = long_burst(random_onu(), flags[0], flags[1], flags[2], extra, $urandom_range(200, 1));
-      plan.start_after = $urandom_range(TbConfig.desc_depth, 1);
+      plan  = long_burst(random_onu(), flags[0], flags[1], flags[2], extra, 1);
+      case ((long_count / 3) % 3)
+        0: begin
+          plan.start_after = $urandom_range(TbConfig.desc_depth - 1, 1);
+          plan.start_delay = $urandom_range(3, 1);
+        end
+        1: plan.start_delay = $urandom_range(10, 1);
+        default: plan.start_delay = $urandom_range(200, 100);
+      endcase
       if ($urandom_range(3, 0) == 0) plan.kind = EventLost;
+      long_count++;
     end else begin
       allocs = $urandom_range(TbConfig.desc_depth, 1);
       plan   = add_random($urandom_range(1, 0), $urandom_range(300, allocs + 2), allocs);
@@ -466,8 +496,19 @@ task automatic test_long_burst_random(int bursts);
     plan.gap = $urandom_range(40, MinStartGap);
   end
   run_long_bursts(ordinary);
-  figure("bursts", $sformatf("%0d ordinary and %0d long", ordinary.size(), bursts - ordinary.size()
+  figure("bursts", $sformatf("%0d ordinary and %0d long", ordinary.size(), long_count));
+  figure("long_events", $sformatf(
+         "%0d before the drop, %0d before the last descriptor, %0d after it, %0d lost",
+         env.long_orders[LongEventBeforeDrop],
+         env.long_orders[LongEventBeforeLast],
+         env.long_orders[LongEventAfterLast],
+         env.long_lost
          ));
+  env.check(env.model.counters[CntLongBursts] == long_count, $sformatf(
+            "long bursts: %0d dropped in the model, %0d planned",
+            env.model.counters[CntLongBursts],
+            long_count
+            ));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1163,7 +1204,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 task automatic test_regs();
-  logic [ApbAddrW-1:0] unmapped[5] = '{12'h014, 12'h034, 12'h0fc, 12'h14c, 12'hffc};
+  logic [ApbAddrW-1:0] unmapped[5] = '{12'h014, 12'h034, 12'h0fc, 12'h150, 12'hffc};
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] unused;
   bit err;

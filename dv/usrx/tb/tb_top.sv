@@ -173,6 +173,21 @@ module tb;
     }
   endgroup
 
+  // extra is the count of descriptors beyond desc_depth
+  covergroup cg_long_burst with function sample (int extra, int order, bit lost);
+    extra: coverpoint extra {
+      bins one = {1};
+      bins within_depth = {[2 : TbConfig.desc_depth]};
+      bins beyond_depth = {[TbConfig.desc_depth + 1 : $]};
+    }
+    event_order: coverpoint order {
+      bins before_drop = {LongEventBeforeDrop};
+      bins before_last = {LongEventBeforeLast};
+      bins after_last = {LongEventAfterLast};
+    }
+    event_kind: coverpoint lost {bins start = {0}; bins lost = {1};}
+  endgroup
+
   covergroup cg_hec with function sample (bit xgem, int flips, int corrected);
     width: coverpoint xgem {bins fs = {0}; bins xgem = {1};}
     flips: coverpoint flips {bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3};}
@@ -217,6 +232,7 @@ module tb;
   cg_last_codeword last_codeword_cover = new();
   cg_burst         burst_cover = new();
   cg_phy_event     phy_event_cover = new();
+  cg_long_burst    long_burst_cover = new();
   cg_hec           hec_cover = new();
   cg_xgem_frame    xgem_frame_cover = new();
   cg_ploam         ploam_cover = new();
@@ -237,6 +253,10 @@ module tb;
     while (env.cover_events.size() > 0) begin
       seen_event_t phy_event = env.cover_events.pop_front();
       phy_event_cover.sample(int'(phy_event.kind), phy_event.cut ? int'(phy_event.kind) + 1 : 0);
+    end
+    while (env.cover_long_bursts.size() > 0) begin
+      seen_long_t burst = env.cover_long_bursts.pop_front();
+      long_burst_cover.sample(burst.extra, int'(burst.order), burst.lost);
     end
     while (env.cover_headers.size() > 0) begin
       cover_header_t header = env.cover_headers.pop_front();
