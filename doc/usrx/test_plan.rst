@@ -260,8 +260,14 @@ Tests
        has ``desc_depth`` + 1 to three times ``desc_depth`` allocations, with random FEC, DBRu and
        PLOAMu flags. The long bursts take turns in length and in when their start or lost event
        comes: before the ``desc_depth``-th descriptor is taken, just after it, or 100 to 200
-       cycles after it. Every ordinary burst must be reported with outcome ok. It runs at both
-       sizes.
+       cycles after it. Every ordinary burst must be reported with outcome ok, and the queue
+       limits are checked strictly. It runs at both sizes.
+   * - ``long_burst_corners``
+     - LONG_BURSTS read in the cycle in which a burst's ``desc_depth``-th descriptor is taken
+       (the value before it) and five cycles later (the value after it), a reset after a burst is
+       dropped and before its last descriptor (the descriptors offered after the reset are a burst
+       of their own, which the whole burst's start matches), and a long burst sent while
+       CTRL.enable is 0, which is still dropped while its start is ignored. It runs at both sizes.
    * - ``review_*``
      - the cases of the design review, each named in its table
    * - ``review_record_bound``

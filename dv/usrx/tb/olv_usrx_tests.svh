@@ -466,7 +466,8 @@ task automatic test_long_burst_random(int bursts);
   int allocs, extra;
   int long_count = 0;
   logic [2:0] flags;
-  env.desc_gap_max  = 2;
+  env.strict_queue_limits = 1;
+  env.desc_gap_max = 2;
   env.ready_percent = 70;
   for (int i = 0; i < bursts; i++) begin
     if (i >= 3 && $urandom_range(7, 0) == 0) begin
@@ -1887,6 +1888,100 @@ task automatic test_race_irq_undescribed();
 endtask
 
 // ---------------------------------------------------------------------------
+// Long bursts: counter timing, a reset in mid-drop and CTRL.enable cleared
+// ---------------------------------------------------------------------------
+
+// Allocations of 1 word, and the ONU and flags of the first descriptor on every one, so that the
+// tail left after a reset reads as a burst of its own
+function automatic usrx_plan uniform_long_burst(int allocs);
+  int grants[$];
+  bit dbru[$];
+  usrx_plan plan;
+  repeat (allocs) begin
+    grants.push_back(1);
+    dbru.push_back(0);
+  end
+  plan = env.builder.burst(random_onu(), 0, 0, grants, dbru);
+  foreach (plan.desc[i]) begin
+    plan.desc[i].onu_id = plan.desc[0].onu_id;
+    plan.desc[i].fec = 0;
+    plan.desc[i].ploam = 0;
+  end
+  env.builder.seal(plan);
+  return plan;
+endfunction
+
+// LONG_BURSTS read in the cycle of the desc_depth-th descriptor (the value before it) and
+// InputEventAge cycles after it (the value after it)
+task automatic long_counter_read(int offset);
+  usrx_plan plan = uniform_long_burst(TbConfig.desc_depth + 1);
+  logic [ApbDataW-1:0] value;
+  longint take_edge;
+  race_settle();
+  for (int i = 0; i < TbConfig.desc_depth - 1; i++) env.push_desc(plan.desc[i]);
+  env.wait_cycles(4);
+  take_edge = env.cycle + 10;
+  fork
+    begin
+      edge_wait(take_edge - 1);
+      vif.desc_valid <= 1;
+      vif.desc <= plan.desc[TbConfig.desc_depth-1];
+      edge_wait(take_edge);
+      vif.desc_valid <= 0;
+      env.check(env.model.counters[CntLongBursts] == 1, $sformatf(
+                "long counter: descriptor %0d not taken at edge %0d", TbConfig.desc_depth, take_edge
+                ));
+    end
+    apb_at(take_edge + offset, 0, RegCounter + ApbAddrW'(4 * CntLongBursts), '0, value);
+  join
+  env.check(value == ((offset >= InputEventAge) ? 1 : 0), $sformatf(
+            "LONG_BURSTS read %0d at %0d cycles from the descriptor that made the burst long",
+            value,
+            offset
+            ));
+  env.push_desc(plan.desc[TbConfig.desc_depth]);
+  env.wait_cycles(100);
+endtask
+
+task automatic test_long_burst_corners();
+  usrx_plan plan;
+
+  // Counter timing
+  long_counter_read(0);
+  long_counter_read(InputEventAge);
+
+  // A reset once the burst is dropped and before its last descriptor. The descriptors offered
+  // after it are a burst of their own, with the key of the first of them, which the start of the
+  // whole burst then matches.
+  plan = uniform_long_burst(TbConfig.desc_depth + 4);
+  for (int i = 0; i < TbConfig.desc_depth + 1; i++) env.push_desc(plan.desc[i]);
+  env.wait_cycles(20);
+  env.reset($urandom_range(6, 1));
+  for (int i = TbConfig.desc_depth + 1; i < plan.desc.size(); i++) env.push_desc(plan.desc[i]);
+  plan.push = 0;
+  plans.push_back(plan);
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntLongBursts] == 0 && env.model.counters[CntBursts] == 2,
+            "long corners: the tail after the reset was not received as a burst in the model");
+
+  // CTRL.enable cleared: the burst is still dropped at the descriptor port, and its start is
+  // ignored
+  env.reg_write(RegCtrl, 32'h0);
+  plan = add(uniform_long_burst(TbConfig.desc_depth + 2), 0);
+  plan.start_after = TbConfig.desc_depth;
+  plan.start_delay = 30;
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(50);
+  env.reg_write(RegCtrl, 32'h1);
+  for (int i = 0; i < 4; i++) void'(add_random(i % 2, $urandom_range(100, 3)));
+  run_and_check();
+  env.check(env.model.counters[CntLongBursts] == 1 && env.model.counters[CntUndescribed] == 0,
+            "long corners: the burst sent while disabled was not dropped alone in the model");
+endtask
+
+// ---------------------------------------------------------------------------
 // Counter saturation, on a configuration with narrow counters
 // ---------------------------------------------------------------------------
 
@@ -1982,6 +2077,7 @@ task automatic run_test(string name);
     "long_burst": test_long_burst(0);
     "long_burst_fec": test_long_burst(1);
     "long_burst_random": test_long_burst_random(400);
+    "long_burst_corners": test_long_burst_corners();
     "review_u1": test_review_u1();
     "review_u2": test_review_u2();
     "review_u3": test_review_u3();
