@@ -150,4 +150,5 @@ are listed in the block's section of ``dv/regress.list``.
      - Such a burst is dropped when its ``desc_depth``-th descriptor arrives without
        ``desc_last``. Its descriptors are retired by tokens of the burst unit's own, with empty
        records and a missed report, and counted in LONG_BURSTS.
-     - ``long_burst``, ``long_burst_fec``, ``long_burst_random``, burst unit test (long)
+     - ``long_burst``, ``long_burst_fec``, ``long_burst_random``, ``long_burst_corners``, burst
+       unit test (long)
