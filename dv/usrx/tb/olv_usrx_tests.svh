@@ -362,6 +362,157 @@ task automatic test_desc_full();
 endtask
 
 // ---------------------------------------------------------------------------
+// Bursts of more allocations than the descriptor queue holds
+// ---------------------------------------------------------------------------
+
+localparam int QueueHangLimit = 20_000;
+
+// A burst of desc_depth + extra allocations of 0 to 2 words. Its event comes delay cycles after
+// the descriptor that fills the queue is taken, without waiting for the rest.
+function automatic usrx_plan long_burst(int onu, bit fec, bit ploam, bit dbru_on, int extra,
+                                        int delay);
+  int grants[$];
+  bit dbru[$];
+  usrx_plan plan;
+  repeat (TbConfig.desc_depth + extra) begin
+    grants.push_back($urandom_range(2, 0));
+    dbru.push_back(dbru_on && $urandom_range(1, 0));
+  end
+  plan = add(env.builder.burst(onu, fec, ploam, grants, dbru));
+  plan.start_after = TbConfig.desc_depth;
+  plan.start_delay = delay;
+  return plan;
+endfunction
+
+// A descriptor offered and never taken ends the test, which would otherwise sit out the watchdog
+task automatic watch_descriptor_queue();
+  int low = 0;
+  forever begin
+    @(posedge clk);
+    low = (vif.desc_valid && !vif.desc_ready) ? low + 1 : 0;
+    if (low == QueueHangLimit) begin
+      env.error($sformatf(
+                "descriptor offered for %0d cycles and not taken, %0d bursts reported",
+                QueueHangLimit,
+                env.report_log.size()
+                ));
+      env.finish();
+      $finish;
+    end
+  end
+endtask
+
+// Every burst of the list was received and reported with outcome ok
+function automatic void check_received(usrx_plan expected[$]);
+  int found;
+  foreach (expected[i]) begin
+    found = 0;
+    foreach (env.report_log[j])
+    if (env.report_log[j].frame == expected[i].frame &&
+        env.report_log[j].start_time == expected[i].start_time &&
+        env.report_log[j].outcome == OutcomeOk)
+      found++;
+    env.check(found == 1, $sformatf(
+              "burst of frame %0d time %0d reported ok %0d times",
+              expected[i].frame,
+              expected[i].start_time,
+              found
+              ));
+  end
+endfunction
+
+task automatic run_long_bursts(usrx_plan ordinary[$]);
+  fork
+    begin
+      fork
+        watch_descriptor_queue();
+      join_none
+      run_and_check();
+      disable fork;
+    end
+  join
+  check_received(ordinary);
+endtask
+
+// One ordinary burst, a burst of desc_depth + 8 allocations, then six ordinary bursts, one of
+// which has exactly desc_depth allocations
+task automatic test_long_burst(bit fec);
+  usrx_plan ordinary[$];
+  int grants[$];
+  bit dbru[$];
+  env.strict_queue_limits = 1;
+  void'(add_random(fec, $urandom_range(120, 20)));
+  void'(long_burst(9, fec, fec, fec, 8, 50));
+  for (int i = 0; i < 6; i++) begin
+    if (i == 3) begin
+      repeat (TbConfig.desc_depth) begin
+        grants.push_back($urandom_range(4, 0));
+        dbru.push_back($urandom_range(1, 0));
+      end
+      ordinary.push_back(add(env.builder.burst(random_onu(), i % 2, 0, grants, dbru)));
+    end else begin
+      ordinary.push_back(add_random(i % 2, $urandom_range(200, 3)));
+    end
+  end
+  run_long_bursts(ordinary);
+  env.check(env.model.counters[CntLongBursts] == 1 && env.model.counters[CntUndescribed] == 1,
+            "long burst: not dropped once with its start undescribed in the model");
+endtask
+
+// Long bursts of every shape among ordinary traffic; some of them get a lost event
+task automatic test_long_burst_random(int bursts);
+  usrx_plan plan;
+  usrx_plan ordinary[$];
+  int allocs, extra;
+  int long_count = 0;
+  logic [2:0] flags;
+  env.strict_queue_limits = 1;
+  env.desc_gap_max = 2;
+  env.ready_percent = 70;
+  for (int i = 0; i < bursts; i++) begin
+    if (i >= 3 && $urandom_range(7, 0) == 0) begin
+      // Lengths and event times in turn, so that every class comes up
+      case (long_count % 3)
+        0: extra = 1;
+        1: extra = $urandom_range(TbConfig.desc_depth, 2);
+        default: extra = $urandom_range(2 * TbConfig.desc_depth, TbConfig.desc_depth + 1);
+      endcase
+      flags = $urandom_range(7, 0);
+      plan  = long_burst(random_onu(), flags[0], flags[1], flags[2], extra, 1);
+      case ((long_count / 3) % 3)
+        0: begin
+          plan.start_after = $urandom_range(TbConfig.desc_depth - 1, 1);
+          plan.start_delay = $urandom_range(3, 1);
+        end
+        1: plan.start_delay = $urandom_range(10, 1);
+        default: plan.start_delay = $urandom_range(200, 100);
+      endcase
+      if ($urandom_range(3, 0) == 0) plan.kind = EventLost;
+      long_count++;
+    end else begin
+      allocs = $urandom_range(TbConfig.desc_depth, 1);
+      plan   = add_random($urandom_range(1, 0), $urandom_range(300, allocs + 2), allocs);
+      ordinary.push_back(plan);
+    end
+    plan.gap = $urandom_range(40, MinStartGap);
+  end
+  run_long_bursts(ordinary);
+  figure("bursts", $sformatf("%0d ordinary and %0d long", ordinary.size(), long_count));
+  figure("long_events", $sformatf(
+         "%0d before the drop, %0d before the last descriptor, %0d after it, %0d lost",
+         env.long_orders[LongEventBeforeDrop],
+         env.long_orders[LongEventBeforeLast],
+         env.long_orders[LongEventAfterLast],
+         env.long_lost
+         ));
+  env.check(env.model.counters[CntLongBursts] == long_count, $sformatf(
+            "long bursts: %0d dropped in the model, %0d planned",
+            env.model.counters[CntLongBursts],
+            long_count
+            ));
+endtask
+
+// ---------------------------------------------------------------------------
 // Design-review cases
 // ---------------------------------------------------------------------------
 
@@ -1054,7 +1205,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 task automatic test_regs();
-  logic [ApbAddrW-1:0] unmapped[5] = '{12'h014, 12'h034, 12'h0fc, 12'h14c, 12'hffc};
+  logic [ApbAddrW-1:0] unmapped[5] = '{12'h014, 12'h034, 12'h0fc, 12'h150, 12'hffc};
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] unused;
   bit err;
@@ -1737,6 +1888,100 @@ task automatic test_race_irq_undescribed();
 endtask
 
 // ---------------------------------------------------------------------------
+// Long bursts: counter timing, a reset in mid-drop and CTRL.enable cleared
+// ---------------------------------------------------------------------------
+
+// Allocations of 1 word, and the ONU and flags of the first descriptor on every one, so that the
+// tail left after a reset reads as a burst of its own
+function automatic usrx_plan uniform_long_burst(int allocs);
+  int grants[$];
+  bit dbru[$];
+  usrx_plan plan;
+  repeat (allocs) begin
+    grants.push_back(1);
+    dbru.push_back(0);
+  end
+  plan = env.builder.burst(random_onu(), 0, 0, grants, dbru);
+  foreach (plan.desc[i]) begin
+    plan.desc[i].onu_id = plan.desc[0].onu_id;
+    plan.desc[i].fec = 0;
+    plan.desc[i].ploam = 0;
+  end
+  env.builder.seal(plan);
+  return plan;
+endfunction
+
+// LONG_BURSTS read in the cycle of the desc_depth-th descriptor (the value before it) and
+// InputEventAge cycles after it (the value after it)
+task automatic long_counter_read(int offset);
+  usrx_plan plan = uniform_long_burst(TbConfig.desc_depth + 1);
+  logic [ApbDataW-1:0] value;
+  longint take_edge;
+  race_settle();
+  for (int i = 0; i < TbConfig.desc_depth - 1; i++) env.push_desc(plan.desc[i]);
+  env.wait_cycles(4);
+  take_edge = env.cycle + 10;
+  fork
+    begin
+      edge_wait(take_edge - 1);
+      vif.desc_valid <= 1;
+      vif.desc <= plan.desc[TbConfig.desc_depth-1];
+      edge_wait(take_edge);
+      vif.desc_valid <= 0;
+      env.check(env.model.counters[CntLongBursts] == 1, $sformatf(
+                "long counter: descriptor %0d not taken at edge %0d", TbConfig.desc_depth, take_edge
+                ));
+    end
+    apb_at(take_edge + offset, 0, RegCounter + ApbAddrW'(4 * CntLongBursts), '0, value);
+  join
+  env.check(value == ((offset >= InputEventAge) ? 1 : 0), $sformatf(
+            "LONG_BURSTS read %0d at %0d cycles from the descriptor that made the burst long",
+            value,
+            offset
+            ));
+  env.push_desc(plan.desc[TbConfig.desc_depth]);
+  env.wait_cycles(100);
+endtask
+
+task automatic test_long_burst_corners();
+  usrx_plan plan;
+
+  // Counter timing
+  long_counter_read(0);
+  long_counter_read(InputEventAge);
+
+  // A reset once the burst is dropped and before its last descriptor. The descriptors offered
+  // after it are a burst of their own, with the key of the first of them, which the start of the
+  // whole burst then matches.
+  plan = uniform_long_burst(TbConfig.desc_depth + 4);
+  for (int i = 0; i < TbConfig.desc_depth + 1; i++) env.push_desc(plan.desc[i]);
+  env.wait_cycles(20);
+  env.reset($urandom_range(6, 1));
+  for (int i = TbConfig.desc_depth + 1; i < plan.desc.size(); i++) env.push_desc(plan.desc[i]);
+  plan.push = 0;
+  plans.push_back(plan);
+  void'(add_random(1, 40));
+  run_and_check();
+  env.check(env.model.counters[CntLongBursts] == 0 && env.model.counters[CntBursts] == 2,
+            "long corners: the tail after the reset was not received as a burst in the model");
+
+  // CTRL.enable cleared: the burst is still dropped at the descriptor port, and its start is
+  // ignored
+  env.reg_write(RegCtrl, 32'h0);
+  plan = add(uniform_long_burst(TbConfig.desc_depth + 2), 0);
+  plan.start_after = TbConfig.desc_depth;
+  plan.start_delay = 30;
+  env.run(plans);
+  plans.delete();
+  env.wait_cycles(50);
+  env.reg_write(RegCtrl, 32'h1);
+  for (int i = 0; i < 4; i++) void'(add_random(i % 2, $urandom_range(100, 3)));
+  run_and_check();
+  env.check(env.model.counters[CntLongBursts] == 1 && env.model.counters[CntUndescribed] == 0,
+            "long corners: the burst sent while disabled was not dropped alone in the model");
+endtask
+
+// ---------------------------------------------------------------------------
 // Counter saturation, on a configuration with narrow counters
 // ---------------------------------------------------------------------------
 
@@ -1829,6 +2074,10 @@ task automatic run_test(string name);
     "idle_frames": test_idle_frames();
     "ploam_full": test_ploam_full();
     "desc_full": test_desc_full();
+    "long_burst": test_long_burst(0);
+    "long_burst_fec": test_long_burst(1);
+    "long_burst_random": test_long_burst_random(400);
+    "long_burst_corners": test_long_burst_corners();
     "review_u1": test_review_u1();
     "review_u2": test_review_u2();
     "review_u3": test_review_u3();
