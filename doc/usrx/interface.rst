@@ -270,6 +270,9 @@ is low on it. Then:
 * The burst never becomes waiting. Its start or lost event is undescribed, and like any event it
   misses the waiting bursts with older keys.
 * The burst is counted once in LONG_BURSTS, when its ``desc_depth``-th descriptor is taken.
+  The drop happens at the descriptor port whatever CTRL.enable is.
+* A reset before the burst's last descriptor ends the drop like any other held state, and the
+  descriptors taken after the reset are a new burst.
 
 For example, with the shipped queue of 32 a burst of 40 allocations gets 40 empty records and a
 report with outcome missed, LONG_BURSTS and MISSED go up by one, and its ``phy_start`` adds one to
@@ -553,8 +556,8 @@ Where requests meet
 * A per-ONU update and an ONU_SEL read of the same ONU: as in the per-ONU counters section.
 * CTRL bit 1 and counter events: a clear drops every event raised in its access-phase cycle or
   before and keeps every later one. An event is raised in the cycle of its output transfer, an
-  undescribed event two cycles after its ``phy_start`` or ``phy_lost``, and an excess word three
-  cycles after the word. The HEC, delineation and PLOAMu counts are raised after the burst's start
+  undescribed event two cycles after its ``phy_start`` or ``phy_lost``, an excess word three
+  cycles after the word, and a LONG_BURSTS event one cycle after its descriptor is taken. The HEC, delineation and PLOAMu counts are raised after the burst's start
   word and no later than its report.
 * An IRQ_STATUS write and a cause raised in its access-phase cycle: as in the interrupts section.
 * A reset in mid-burst: as in the reset section.
