@@ -189,7 +189,7 @@ burst unit and the delay buffer build their rings from one FIFO, `olv_usrx_fifo`
   and over-long bursts and a reset in mid-burst never pair a burst with the wrong descriptors.
 - FS header and XGEM header HEC (double-error correcting BCH with parity), PLOAMu messages behind
   a FIFO, DBRu CRC-8, BIP-32, idle frames, and one status record per descriptor, always in order.
-- 19 global counters, four per-ONU counters for 256 ONUs in an SRAM, and eight interrupt causes.
+- 20 global counters, four per-ONU counters for 256 ONUs in an SRAM, and eight interrupt causes.
 
 The specification is [doc/usrx/interface.rst](doc/usrx/interface.rst), the microarchitecture is
 described in [doc/usrx/architecture.rst](doc/usrx/architecture.rst), the design review in
