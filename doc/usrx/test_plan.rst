@@ -192,15 +192,46 @@ an undescribed lost event and start, check it against the specification, and the
 write from two cycles before to two cycles after the edge at which the specification sets the
 cause. We take a write to act at the end of its access phase, as APB has it.
 
-The counter side is fixed only in part. A read must see an event four cycles after its output
-transfer, or five after an event at the input (an undescribed event or an excess word), and the
-specification does not say in which cycle a CTRL write takes effect. So the exact outcome of a
-clear in the counting cycle cannot be seen at the ports. ``race_counter_clear`` and
-``race_excess_words`` sweep a read and then a clear over the cycles around the event and check what
-the specification does fix: a read changes from the old to the new count once, within that bound,
-a clear changes from keeping to losing the event once, a clear before the event keeps it, and a
-clear issued when a read already sees the event loses it. The figures of the run give the cycles
-found.
+A CTRL clear is also fixed exactly. It drops every counter event raised in its access-phase
+cycle or before and keeps every later one. A report or status record raises its counts in the
+cycle of its transfer, an undescribed event two cycles after its ``phy_start`` or ``phy_lost``,
+an excess word three cycles after the word and a long burst one cycle after its
+``desc_depth``-th descriptor is taken. ``race_counter_clear`` and ``race_excess_words`` find the
+transfer cycles of each stimulus, sweep a clear from three cycles before to three cycles after
+the cycle in which the event is raised, and check the counter after each clear against that rule
+and against the model:
+
+==================== ================================== ==================================
+Counter              Stimulus                           Event raised
+==================== ================================== ==================================
+UNDESCRIBED          lost event and one-word start for  2 cycles after the event
+                     a key nobody described
+EXCESS_WORDS         one word between bursts            3 cycles after the word
+LOST                 lost event of a described burst    at the report
+CRC_FAILURES         received burst whose one           at the status record
+                     allocation is a DBRu word with a
+                     wrong CRC-8
+BURSTS               the same burst                     at the report
+LONG_BURSTS          ``desc_depth``-th descriptor of a  1 cycle after it is taken
+                     burst of ``desc_depth`` + 1
+==================== ================================== ==================================
+
+Reads are given only as a bound, so the same tests sweep a read over the cycles after the event
+and check that it changes from the old count to the new one once, never in or before the cycle in
+which the event is raised, and no later than four cycles after an output transfer or five after
+an undescribed event, excess word or long burst. The HEC, delineation and PLOAMu counts are
+bounded as well, between the burst's start word and its report. ``race_counter_clear`` sweeps a
+clear from two cycles before the start word to one cycle after the report, for HEC_FAILED and
+DELINEATION_LOSSES with a burst whose first XGEM header fails its HEC and for PLOAM_RECEIVED with
+a burst that carries a PLOAMu message. The count must keep the event for a clear before the start
+word, lose it for one at or after the report, and change outcome once in between. The model
+counts these events when it predicts them (a stored message when it is seen at the PLOAMu port),
+so they are not compared with it in that window. The figures of the runs give the cycles found.
+
+The model follows the same rule. It keeps each counter event with its cycle, or with its output
+until the output is seen, and a clear keeps only the outputs still to come and the input events
+raised later. Outputs of a burst still on the line can leave before the model predicts them, and
+such an output seen before a clear is taken back from the count when it is predicted.
 
 Counter saturation runs on the small configuration, whose counters are 12 bits wide.
 ``counter_saturation`` drives EXCESS_WORDS, UNDESCRIBED, SYMBOLS and BIP_ERRORS past 4,095, and
@@ -296,10 +327,11 @@ Tests
        bursts cut by the lost event of the next burst, and a reset while the decoder still holds a
        burst
    * - ``race_counter_clear``, ``race_excess_words``
-     - reads and clears around an undescribed lost event and start and a lost burst's report
-       (UNDESCRIBED and LOST), and around a lone excess word
+     - reads and clears around an undescribed lost event and start, a lost burst's report, a
+       received burst's record and report, a long burst's ``desc_depth``-th descriptor, a failed
+       XGEM header, a stored PLOAMu message and a lone excess word, at both sizes
    * - ``race_irq_clear``, ``race_irq_undescribed``
      - the cycle of ``irq`` and the W1C race for a lost burst, and for an undescribed lost event
-       and start
+       and start, at both sizes
    * - ``counter_saturation``
      - counters at the limit of 12-bit counters, on the small configuration

@@ -405,6 +405,9 @@ package olv_usrx_env_pkg;
     usrx_report_t report_log[$];
     longint seen_report_records[$];
     usrx_frame_t seen_beat[$];
+    longint seen_status_cycles[$];
+    longint seen_report_cycles[$];
+    longint seen_beat_cycles[$];
     seen_ploam_t seen_ploam[$];
     seen_ploam_t ploam_partial;
     bit ploam_open;
@@ -419,6 +422,7 @@ package olv_usrx_env_pkg;
     longint ploam_dropped_seen;
     longint last_output_cycle;
     longint last_report_cycle;
+    longint last_record_cycle;
     longint start_cycles[$];
     longint sof_cycles[$];
     longint words_sent;
@@ -633,7 +637,8 @@ package olv_usrx_env_pkg;
       sample_gap(phy);
 
       // A cause set in the cycle of its W1C write stays set, so the write goes first. A counter
-      // event in the cycle of a CTRL clear is lost, so that write goes after the step.
+      // event in the cycle of a CTRL clear is lost, so that write goes after the step and after
+      // the outputs of the cycle are compared.
       access = vif.psel && vif.penable && vif.pready;
       if (access) last_apb_cycle = cycle;
       if (access && vif.pwrite && vif.paddr == RegIrqStatus) model.apb_write(vif.paddr, vif.pwdata);
@@ -644,9 +649,8 @@ package olv_usrx_env_pkg;
       if (matched) matched_plan = plan_on_line(phy);
       if (trace && phy.start) trace_start();
 
-      if (access && vif.pwrite && vif.paddr != RegIrqStatus) model.apb_write(vif.paddr, vif.pwdata);
-
       compare();
+      if (access && vif.pwrite && vif.paddr != RegIrqStatus) model.apb_write(vif.paddr, vif.pwdata);
     endfunction
 
     // The queue limits that desc_ready must keep. Tests of the queues fail on a breach, the others
@@ -689,20 +693,24 @@ package olv_usrx_env_pkg;
       usrx_ploam_t word;
       if (vif.st_valid) begin
         seen_status.push_back(vif.st);
+        seen_status_cycles.push_back(cycle);
         records_seen++;
         last_output_cycle = cycle;
+        last_record_cycle = cycle;
         if (log_counters && vif.st.crc_fail) log_event(CntCrcFailures, 1);
       end
       if (vif.br_valid) begin
         seen_report.push_back(vif.br);
         report_log.push_back(vif.br);
         seen_report_records.push_back(records_seen);
+        seen_report_cycles.push_back(cycle);
         last_output_cycle = cycle;
         last_report_cycle = cycle;
         if (log_counters) log_report(vif.br);
       end
       if (vif.xg_valid) begin
         seen_beat.push_back(vif.xg);
+        seen_beat_cycles.push_back(cycle);
         if (vif.xg.sof) sof_cycles.push_back(cycle);
         last_output_cycle = cycle;
         if (log_counters && vif.xg.sof) log_event(CntXgemFrames, 1);
@@ -882,6 +890,8 @@ package olv_usrx_env_pkg;
       while (seen_status.size() > 0 && model.exp_status.size() > 0) begin
         usrx_status_t seen = seen_status.pop_front();
         exp_status_t  expected = model.exp_status.pop_front();
+        if (seen_status_cycles.pop_front() <= model.cleared_cycle)
+          model.count_record(expected.record, -1);
         checks++;
         status_matched++;
         if (seen != expected.record)
@@ -900,6 +910,8 @@ package olv_usrx_env_pkg;
         usrx_report_t seen = seen_report.pop_front();
         longint records_before = seen_report_records.pop_front();
         exp_report_t expected = model.exp_report.pop_front();
+        if (seen_report_cycles.pop_front() <= model.cleared_cycle)
+          model.count_report(expected.report, -1);
         checks += 2;
         reports_matched++;
         if (seen != expected.report)
@@ -925,6 +937,8 @@ package olv_usrx_env_pkg;
       while (seen_beat.size() > 0 && model.exp_beat.size() > 0) begin
         usrx_frame_t seen = seen_beat.pop_front();
         exp_beat_t   expected = model.exp_beat.pop_front();
+        if (seen_beat_cycles.pop_front() <= model.cleared_cycle)
+          model.count_beat(expected.beat, -1);
         checks++;
         beats_matched++;
         if (!beat_equal(seen, expected.beat))
@@ -1111,6 +1125,9 @@ package olv_usrx_env_pkg;
       seen_report.delete();
       seen_report_records.delete();
       seen_beat.delete();
+      seen_status_cycles.delete();
+      seen_report_cycles.delete();
+      seen_beat_cycles.delete();
       seen_ploam.delete();
       ploam_open = 0;
       stored_pop_cycles.delete();

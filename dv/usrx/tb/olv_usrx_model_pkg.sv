@@ -67,6 +67,18 @@ package olv_usrx_model_pkg;
     longint       cycle;
   } exp_status_t;
 
+  // A counter event at the input, raised a fixed number of cycles after it
+  typedef struct {
+    counter_e        index;
+    longint unsigned amount;
+    longint          cycle;
+  } raised_event_t;
+
+  // Cycles from an input to the counter event that it raises
+  localparam int UndescribedRaise = 2;
+  localparam int ExcessWordRaise = 3;
+  localparam int LongBurstRaise = 1;
+
   // Observations for the testbench's covergroups, drained by the environment every cycle
   typedef enum int {
     PhyMatchedStart,
@@ -203,6 +215,12 @@ package olv_usrx_model_pkg;
 
     longint unsigned counter_max;
 
+    // A CTRL clear drops every event raised in its cycle or before. Events of an output transfer
+    // are raised with the transfer, those below at a fixed cycle after their input.
+    raised_event_t raising[$];
+    longint cleared_cycle = -1;
+    longint now;
+
     // Codeword totals for the measured figures
     longint cw_corrected_total;
     longint cw_failed_total;
@@ -236,6 +254,61 @@ package olv_usrx_model_pkg;
       foreach (counters[i]) counters[i] = 0;
     endfunction
 
+    function void raise_later(counter_e index, longint cycle);
+      bump(index);
+      raising.push_back('{index, 1, cycle});
+    endfunction
+
+    // Counts of one report, at its output transfer
+    function void count_report(usrx_report_t report, int sign = 1);
+      bit received = report.outcome inside {OutcomeOk, OutcomeHeaderFail, OutcomeOnuMismatch,
+                                            OutcomeTruncated};
+      count(CntBursts, received, sign);
+      count(CntLost, report.outcome == OutcomeLost, sign);
+      count(CntMissed, report.outcome == OutcomeMissed, sign);
+      count(CntTruncated, report.outcome == OutcomeTruncated, sign);
+      count(CntHeaderErrors, report.outcome inside {OutcomeHeaderFail, OutcomeOnuMismatch}, sign);
+      count(CntCodewords, report.cw_count, sign);
+      count(CntCwCorrected, report.cw_corrected, sign);
+      count(CntSymbols, report.symbols, sign);
+      count(CntCwFailed, report.cw_failed, sign);
+      count(CntBipErrors, report.bip_errors, sign);
+    endfunction
+
+    function void count_record(usrx_status_t record, int sign = 1);
+      count(CntCrcFailures, record.crc_fail, sign);
+    endfunction
+
+    function void count_beat(usrx_frame_t beat, int sign = 1);
+      count(CntXgemFrames, beat.sof, sign);
+    endfunction
+
+    // An output transfer seen before a clear and predicted after it is taken back. A saturated
+    // counter is left alone.
+    function void count(counter_e index, longint unsigned amount, int sign);
+      if (sign > 0) bump(index, amount);
+      else if (counters[index] < counter_max)
+        counters[index] = counters[index] > amount ? counters[index] - amount : 0;
+    endfunction
+
+    // CTRL bit 1: what is left are the outputs still to come and the input events raised later.
+    // The HEC, delineation and PLOAMu counts are taken as raised when the model predicts them,
+    // which the specification allows anywhere from the start word to the report.
+    function void clear_at(longint cycle);
+      raised_event_t later[$];
+      clear_counters();
+      foreach (exp_report[i]) count_report(exp_report[i].report);
+      foreach (exp_status[i]) count_record(exp_status[i].record);
+      foreach (exp_beat[i]) count_beat(exp_beat[i].beat);
+      foreach (raising[i])
+      if (raising[i].cycle > cycle) begin
+        bump(raising[i].index, raising[i].amount);
+        later.push_back(raising[i]);
+      end
+      raising = later;
+      cleared_cycle = cycle;
+    endfunction
+
     // Every state a reset discards
     function void hard_reset();
       enable = 1;
@@ -252,6 +325,7 @@ package olv_usrx_model_pkg;
       exp_beat.delete();
       exp_ploam.delete();
       clear_counters();
+      raising.delete();
       foreach (onu_counters[i, j]) onu_counters[i][j] = 0;
       irq_causes = 0;
     endfunction
@@ -267,7 +341,7 @@ package olv_usrx_model_pkg;
       case (addr)
         12'h004: begin
           enable = data[0];
-          if (data[1]) clear_counters();
+          if (data[1]) clear_at(now);
         end
         12'h008: idle_port = data[PortW-1:0];
         12'h00c: irq_causes &= ~data[7:0];
@@ -277,6 +351,9 @@ package olv_usrx_model_pkg;
 
     // One clock edge out of reset: the event, the word, then the descriptor pushed
     function void step(usrx_phy_t phy, bit push, usrx_desc_t desc, longint cycle);
+      now = cycle;
+      while (raising.size() > 0 && raising[0].cycle <= cycle) void'(raising.pop_front());
+
       if (enable && (phy.start || phy.lost)) take_event(phy, cycle);
 
       if (phy.valid) begin
@@ -287,7 +364,7 @@ package olv_usrx_model_pkg;
             if (line_words.size() == line_length) finish_burst(0, cycle);
           end
           LineUndescribed: ;
-          default: bump(CntExcessWords);
+          default: raise_later(CntExcessWords, cycle + ExcessWordRaise);
         endcase
       end
 
@@ -310,7 +387,7 @@ package olv_usrx_model_pkg;
     function void drop_burst(longint cycle);
       building.dropped = 1;
       foreach (building.desc[i]) push_record(empty_record(building.desc[i]), cycle);
-      bump(CntLongBursts);
+      raise_later(CntLongBursts, cycle + LongBurstRaise);
     endfunction
 
     // Its last descriptor taken: the missed report, and the burst kept only to cover its event
@@ -371,7 +448,7 @@ package olv_usrx_model_pkg;
       end else begin
         seen.kind = phy.lost ? PhyUndescribedLost : PhyUndescribedStart;
         note_long_event(phy);
-        bump(CntUndescribed);
+        raise_later(CntUndescribed, cycle + UndescribedRaise);
         irq_causes[IrqUndescribed] = 1;
         if (phy.start) line_state = LineUndescribed;
       end
@@ -388,7 +465,7 @@ package olv_usrx_model_pkg;
     function void push_record(usrx_status_t record, longint cycle);
       exp_status.push_back('{record, cycle});
       records_predicted++;
-      if (record.crc_fail) bump(CntCrcFailures);
+      count_record(record);
     endfunction
 
     function usrx_report_t base_report(usrx_burst burst, usrx_outcome_e outcome);
@@ -409,7 +486,7 @@ package olv_usrx_model_pkg;
     function void report_retired(usrx_burst burst, usrx_outcome_e outcome, longint cycle);
       exp_report.push_back('{base_report(burst, outcome), cycle, records_predicted});
       seen_bursts.push_back('{burst.desc[0].fec, outcome});
-      bump(outcome == OutcomeLost ? CntLost : CntMissed);
+      count_report(exp_report[$].report);
       irq_causes[IrqLostMissed] = 1;
     endfunction
 
@@ -677,21 +754,10 @@ package olv_usrx_model_pkg;
       cw_corrected_total += report.cw_corrected;
       cw_failed_total += report.cw_failed;
 
-      bump(CntBursts);
-      if (report.outcome == OutcomeTruncated) begin
-        bump(CntTruncated);
-        irq_causes[IrqTruncated] = 1;
-      end
-      if (report.outcome inside {OutcomeHeaderFail, OutcomeOnuMismatch}) begin
-        bump(CntHeaderErrors);
-        irq_causes[IrqHeader] = 1;
-      end
+      count_report(report);
+      if (report.outcome == OutcomeTruncated) irq_causes[IrqTruncated] = 1;
+      if (report.outcome inside {OutcomeHeaderFail, OutcomeOnuMismatch}) irq_causes[IrqHeader] = 1;
       if (report.cw_failed > 0) irq_causes[IrqCwFailed] = 1;
-      bump(CntCodewords, report.cw_count);
-      bump(CntCwCorrected, report.cw_corrected);
-      bump(CntSymbols, report.symbols);
-      bump(CntCwFailed, report.cw_failed);
-      bump(CntBipErrors, report.bip_errors);
 
       if (report.onu_id < config_.num_onu) begin
         onu_add(report.onu_id, 0, report.symbols);

@@ -1609,14 +1609,23 @@ typedef enum int {
   RaceExcessWord,
   RaceUndescribedLost,
   RaceUndescribedStart,
-  RaceLostBurst
+  RaceLostBurst,
+  RaceCrcRecord,
+  RaceHecFailure,
+  RacePloamStored,
+  RaceLongBurst
 } race_stimulus_e;
 
 // Cycles from an undescribed event to its cause, and the age at which a read must see an event
-// at the input (undescribed events, excess words) or an output transfer
+// at the input (undescribed events, excess words, long bursts) or an output transfer
 localparam int UndescribedCauseCycles = 3;
 localparam int InputEventAge = 5;
 localparam int OutputEventAge = 4;
+
+// Cycles from an input to the counter event that it raises
+localparam int UndescribedRaiseCycles = 2;
+localparam int ExcessRaiseCycles = 3;
+localparam int LongRaiseCycles = 1;
 
 // Returns just after the given clock edge, once the environment has sampled it
 task automatic edge_wait(longint target);
@@ -1645,18 +1654,44 @@ task automatic apb_at(longint target, bit write, logic [ApbAddrW-1:0] addr,
 endtask
 
 // One event at the given edge: a lone excess word, a lost event or a one-word start for a key
-// nobody described, or the lost event of a burst described ahead
+// nobody described, the lost event of a burst described ahead, the start of a described burst
+// played word by word, or the desc_depth-th descriptor of a long burst
 task automatic race_stimulus(race_stimulus_e kind, usrx_plan plan, longint target);
-  edge_wait(target - 1);
-  if (kind inside {RaceExcessWord, RaceUndescribedStart}) begin
-    vif.phy_valid <= 1;
-    vif.phy_data  <= $urandom();
+  longint taken = env.model.descriptors_taken;
+
+  // A long burst: the descriptor that makes it long, then its last one
+  if (kind == RaceLongBurst) begin
+    edge_wait(target - 1);
+    vif.desc_valid <= 1;
+    vif.desc <= plan.desc[TbConfig.desc_depth-1];
+    edge_wait(target);
+    vif.desc_valid <= 0;
+    env.check(
+        env.model.descriptors_taken == taken + 1, $sformatf(
+        "race: descriptor %0d of a long burst not taken at edge %0d", TbConfig.desc_depth, target));
+    env.push_desc(plan.desc[TbConfig.desc_depth]);
+    return;
   end
-  if (kind == RaceUndescribedStart) vif.phy_start <= 1;
-  if (kind inside {RaceUndescribedLost, RaceLostBurst}) vif.phy_lost <= 1;
+
+  edge_wait(target - 1);
   vif.phy_frame <= plan.frame;
   vif.phy_start_time <= plan.start_time;
-  edge_wait(target);
+  if (kind inside {RaceCrcRecord, RaceHecFailure, RacePloamStored}) begin
+    foreach (plan.line[i]) begin
+      vif.phy_valid <= 1;
+      vif.phy_start <= i == 0;
+      vif.phy_data  <= plan.line[i];
+      edge_wait(target + i);
+    end
+  end else begin
+    if (kind inside {RaceExcessWord, RaceUndescribedStart}) begin
+      vif.phy_valid <= 1;
+      vif.phy_data  <= $urandom();
+    end
+    if (kind == RaceUndescribedStart) vif.phy_start <= 1;
+    if (kind inside {RaceUndescribedLost, RaceLostBurst}) vif.phy_lost <= 1;
+    edge_wait(target);
+  end
   vif.phy_valid <= 0;
   vif.phy_start <= 0;
   vif.phy_lost  <= 0;
@@ -1670,22 +1705,45 @@ task automatic race_settle();
   env.wait_cycles(4);
 endtask
 
-// One run: the event at edge E and an access at edge E + offset. Returns the edge of the burst
-// report less E (-1 without one) and the first edge after E at which irq is high (-1 if none).
+function automatic usrx_plan race_plan(race_stimulus_e kind);
+  usrx_plan plan;
+  case (kind)
+    RaceLostBurst: plan = env.builder.burst(random_onu(), 1, 0, '{4, 0}, '{1, 1});
+    RaceCrcRecord: begin
+      plan = env.builder.burst(random_onu(), 0, 0, '{1}, '{1});
+      env.builder.bad_crc(plan, 0);
+      env.builder.seal(plan);
+    end
+    RaceHecFailure: begin
+      plan = env.builder.burst(random_onu(), 0, 0, '{12}, '{0});
+      env.builder.flip_xgem_header(plan, 0, 3);
+      env.builder.seal(plan);
+    end
+    RacePloamStored: plan = env.builder.sealed_burst(random_onu(), 0, 1, '{1}, '{1});
+    RaceLongBurst: plan = uniform_long_burst(TbConfig.desc_depth + 1);
+    default: plan = env.builder.undescribed(0);
+  endcase
+  return plan;
+endfunction
+
+// One run: the event at edge E and an access at edge E + offset. Returns the edges of the burst
+// report and of its last status record less E (-1 without a burst) and the first edge after E at
+// which irq is high (-1 if none).
 task automatic race_run(race_stimulus_e kind, logic [ApbAddrW-1:0] addr, bit write,
                         logic [ApbDataW-1:0] wdata, int offset, output logic [ApbDataW-1:0] rdata,
-                        output longint report_delay, output longint irq_delay);
-  usrx_plan plan;
+                        output longint report_delay, output longint record_delay,
+                        output longint irq_delay);
+  usrx_plan plan = race_plan(kind);
   longint event_edge;
   longint reports = env.reports_matched;
   bit watching = 1;
-  if (kind == RaceLostBurst) plan = env.builder.burst(random_onu(), 1, 0, '{4, 0}, '{1, 1});
-  else plan = env.builder.undescribed(0);
+  bit described = kind inside {RaceLostBurst, RaceCrcRecord, RaceHecFailure, RacePloamStored,
+                               RaceLongBurst};
   race_settle();
-  if (kind == RaceLostBurst) begin
-    foreach (plan.desc[i]) env.push_desc(plan.desc[i]);
-    env.wait_cycles(10);
-  end
+  if (kind == RaceLongBurst)
+    for (int i = 0; i < TbConfig.desc_depth - 1; i++) env.push_desc(plan.desc[i]);
+  else if (described) foreach (plan.desc[i]) env.push_desc(plan.desc[i]);
+  if (described) env.wait_cycles(10);
   event_edge = env.cycle + 12;
   irq_delay  = -1;
   fork
@@ -1704,10 +1762,15 @@ task automatic race_run(race_stimulus_e kind, logic [ApbAddrW-1:0] addr, bit wri
       end
     end
   join
+
+  // The records of a long burst follow its last descriptor, one a cycle
+  if (kind == RaceLongBurst) env.wait_cycles(TbConfig.desc_depth + 60);
   report_delay = -1;
-  if (kind == RaceLostBurst) begin
-    env.check(env.reports_matched == reports + 1, "race: the lost burst gave no report");
+  record_delay = -1;
+  if (described) begin
+    env.check(env.reports_matched == reports + 1, $sformatf("race %s: no report", kind.name()));
     report_delay = env.last_report_cycle - event_edge;
+    record_delay = env.last_record_cycle - event_edge;
   end
 endtask
 
@@ -1716,11 +1779,12 @@ endtask
 // first access that returns it
 task automatic measure_read_lag();
   logic [ApbDataW-1:0] value;
-  longint report_delay, irq_delay, set_cycle = -1;
+  longint report_delay, record_delay, irq_delay, set_cycle = -1;
   int first_seen = -1;
   env.reg_write(RegIrqMask, 32'd1 << IrqLostMissed);
   for (int offset = 8; offset <= 16; offset++) begin
-    race_run(RaceLostBurst, RegIrqStatus, 0, '0, offset, value, report_delay, irq_delay);
+    race_run(RaceLostBurst, RegIrqStatus, 0, '0, offset, value, report_delay, record_delay,
+             irq_delay);
     if (set_cycle < 0) set_cycle = irq_delay;
     env.check(irq_delay == set_cycle && irq_delay > 0, $sformatf(
               "race: irq rose %0d cycles after a lost event, %0d before", irq_delay, set_cycle));
@@ -1734,77 +1798,147 @@ task automatic measure_read_lag();
          ));
 endtask
 
-// The spec gives the cycle in which a counter counts only as a bound: a read sees every event at
-// least four cycles older than its access phase (the report, for a counter of reports), or five
-// for an event at the input. When a CTRL write takes effect and which cycle a read returns are
-// not given, so the outcome of a clear in the counting cycle itself cannot be told at the ports.
-// The test checks what can: reads and clears change outcome once each, within the bound, a clear
-// before the event keeps it and a clear that comes when a read already sees the event loses it.
+// The cycle in which a counter event is raised, counted from the event of the run
+function automatic int raise_cycle(race_stimulus_e kind, counter_e index, longint report_delay,
+                                   longint record_delay);
+  case (kind)
+    RaceExcessWord: return ExcessRaiseCycles;
+    RaceUndescribedLost, RaceUndescribedStart: return UndescribedRaiseCycles;
+    RaceLongBurst: return LongRaiseCycles;
+    default: return int'(index == CntCrcFailures ? record_delay : report_delay);
+  endcase
+endfunction
+
+// A read is given only as a bound: it sees an event at least four cycles after its output
+// transfer, or five after the input for an undescribed event, an excess word or a long burst,
+// and never in the cycle in which the event is raised. A CTRL clear is exact: it drops every
+// event raised in its access-phase cycle or before and keeps every later one. Each run starts
+// with the counter at 0 and the event counts 1.
 task automatic race_counter(race_stimulus_e kind, counter_e index);
   logic [ApbDataW-1:0] value;
   logic [ApbAddrW-1:0] addr = RegCounter + ApbAddrW'(4 * index);
-  longint delay, first_delay, irq_delay;
-  int base, age, first_seen = -1, last_kept = -100;
-  string report_note = "";
-  bit lost = 0;
+  longint report_delay, record_delay, first_report, first_record, irq_delay;
+  int raised, base, age, first_seen = -1, last_kept = -100, first_lost = 100;
+  string name = $sformatf("race %s %s", index.name(), kind.name());
+  string transfers = "";
+  bit output_event = kind inside {RaceLostBurst, RaceCrcRecord};
+  bit kept;
 
-  // The report's delay, for counters of reports
-  race_run(kind, addr, 0, '0, 0, value, delay, irq_delay);
-  first_delay = delay;
-  base = delay < 0 ? 0 : int'(delay);
-  age = kind == RaceLostBurst ? OutputEventAge : InputEventAge;
+  // Where the outputs fall, and so the event
+  race_run(kind, addr, 0, '0, 0, value, first_report, first_record, irq_delay);
+  raised = raise_cycle(kind, index, first_report, first_record);
+  base = output_event ? raised : 0;
+  age = output_event ? OutputEventAge : InputEventAge;
+  if (output_event)
+    transfers = $sformatf("; report at +%0d, record at +%0d", first_report, first_record);
 
+  // Reads
   for (int offset = base; offset <= base + 8; offset++) begin
-    race_run(kind, addr, 0, '0, offset, value, delay, irq_delay);
-    env.check(
-        delay == first_delay, $sformatf(
-        "race %s: report %0d edges after the event, %0d before", index.name(), delay, first_delay));
-    env.check(value <= 1, $sformatf("race %s: read %0d after one event", index.name(), value));
+    race_run(kind, addr, 0, '0, offset, value, report_delay, record_delay, irq_delay);
+    if (output_event)
+      env.check(report_delay == first_report && record_delay == first_record, $sformatf(
+                "%s: report and record at +%0d and +%0d, before at +%0d and +%0d",
+                name,
+                report_delay,
+                record_delay,
+                first_report,
+                first_record
+                ));
+    env.check(value <= 1, $sformatf("%s: read %0d after one event", name, value));
     if (value == 1 && first_seen < 0) first_seen = offset;
     if (first_seen >= 0)
-      env.check(
-          value == 1, $sformatf(
-          "race %s: read at +%0d misses the event seen at +%0d", index.name(), offset, first_seen));
+      env.check(value == 1, $sformatf(
+                "%s: read at +%0d misses the event seen at +%0d", name, offset, first_seen));
   end
-  env.check(first_seen > base && first_seen <= base + age, $sformatf(
-            "race %s: first read that sees the event at +%0d, expected +%0d to +%0d",
-            index.name(),
+  env.check(first_seen > raised && first_seen <= base + age, $sformatf(
+            "%s: first read that sees the event at +%0d, expected +%0d to +%0d",
+            name,
             first_seen,
-            base + 1,
+            raised + 1,
             base + age
             ));
-  if (first_seen < 0) first_seen = base + 8;
 
-  for (int offset = base - 2; offset <= first_seen; offset++) begin
-    race_run(kind, RegCtrl, 1, 32'h3, offset, value, delay, irq_delay);
-    env.check(
-        delay == first_delay, $sformatf(
-        "race %s: report %0d edges after the event, %0d before", index.name(), delay, first_delay));
-    env.reg_read(addr, value);
-    env.check(value <= 1, $sformatf("race %s: read %0d after one event", index.name(), value));
-    if (value == 1) last_kept = offset;
-    if (offset < base)
-      env.check(
-          value == 1, $sformatf(
-          "race %s: clear at +%0d, before the event at +%0d, lost it", index.name(), offset, base));
-    if (offset == first_seen)
-      env.check(value == 0, $sformatf(
-                "race %s: clear at +%0d, when a read sees the event, kept it", index.name(), offset
+  // Clears
+  for (int offset = raised - 3; offset <= raised + 3; offset++) begin
+    race_run(kind, RegCtrl, 1, 32'h3, offset, value, report_delay, record_delay, irq_delay);
+    if (output_event)
+      env.check(report_delay == first_report && record_delay == first_record, $sformatf(
+                "%s: report and record at +%0d and +%0d, before at +%0d and +%0d",
+                name,
+                report_delay,
+                record_delay,
+                first_report,
+                first_record
                 ));
-    if (lost)
+    env.reg_read(addr, value);
+    kept = offset < raised;
+    env.check(value == (kept ? 1 : 0), $sformatf(
+              "%s: clear at +%0d with the event raised at +%0d reads %0d, expected %0d",
+              name,
+              offset,
+              raised,
+              value,
+              kept
+              ));
+    env.check(value == env.model.counters[index], $sformatf(
+              "%s: clear at +%0d reads %0d, the model has %0d",
+              name,
+              offset,
+              value,
+              env.model.counters[index]
+              ));
+    if (value == 1) last_kept = offset;
+    if (value == 0 && first_lost == 100) first_lost = offset;
+  end
+  figure($sformatf("clear_race_%s_%s", index.name(), kind.name()), $sformatf(
+         "raised at +%0d; a clear at +%0d keeps the event, at +%0d loses it; reads see it from +%0d%s",
+         raised,
+         last_kept,
+         first_lost,
+         first_seen,
+         transfers
+         ));
+endtask
+
+// The HEC, delineation and PLOAMu counts are raised after the start word and no later than the
+// report, so only a clear before the start word must keep the event and one at or after the
+// report must lose it. In between the outcome may change once. The model takes such an event as
+// raised when it predicts it, so it is not compared here, and the next run clears both sides.
+task automatic race_bounded(race_stimulus_e kind, counter_e index);
+  logic [ApbDataW-1:0] value;
+  logic [ApbAddrW-1:0] addr = RegCounter + ApbAddrW'(4 * index);
+  longint report_delay, record_delay, first_report, first_record, irq_delay;
+  int last_kept = -100;
+  string name = $sformatf("race %s %s", index.name(), kind.name());
+  bit lost = 0;
+
+  race_run(kind, addr, 0, '0, 0, value, first_report, first_record, irq_delay);
+  for (int offset = -2; offset <= first_report + 1; offset++) begin
+    race_run(kind, RegCtrl, 1, 32'h3, offset, value, report_delay, record_delay, irq_delay);
+    env.check(report_delay == first_report, $sformatf(
+              "%s: report at +%0d, before at +%0d", name, report_delay, first_report));
+    env.reg_read(addr, value);
+    env.check(value <= 1, $sformatf("%s: read %0d after one event", name, value));
+    if (offset < 0)
+      env.check(value == 1, $sformatf(
+                "%s: clear at +%0d, before the start word, lost the event", name, offset));
+    if (offset >= first_report)
       env.check(
           value == 0, $sformatf(
-          "race %s: clear at +%0d kept the event that an earlier clear lost", index.name(), offset
+          "%s: clear at +%0d, with the report at +%0d, kept the event", name, offset, first_report
           ));
-    if (value == 0) lost = 1;
+    if (lost)
+      env.check(value == 0, $sformatf(
+                "%s: clear at +%0d kept the event that an earlier clear lost", name, offset));
+    if (value == 1) last_kept = offset;
+    else lost = 1;
   end
-  if (first_delay >= 0) report_note = $sformatf("; report at +%0d", first_delay);
+
   figure($sformatf("clear_race_%s_%s", index.name(), kind.name()), $sformatf(
-         "a clear at +%0d keeps the event, at +%0d loses it; reads see it from +%0d%s",
+         "a clear at +%0d keeps the event, at +%0d loses it; report at +%0d",
          last_kept,
          last_kept + 1,
-         first_seen,
-         report_note
+         first_report
          ));
 endtask
 
@@ -1812,6 +1946,12 @@ task automatic test_race_counter_clear();
   race_counter(RaceUndescribedLost, CntUndescribed);
   race_counter(RaceUndescribedStart, CntUndescribed);
   race_counter(RaceLostBurst, CntLost);
+  race_counter(RaceCrcRecord, CntCrcFailures);
+  race_counter(RaceCrcRecord, CntBursts);
+  race_counter(RaceLongBurst, CntLongBursts);
+  race_bounded(RaceHecFailure, CntHecFailed);
+  race_bounded(RaceHecFailure, CntDelineationLosses);
+  race_bounded(RacePloamStored, CntPloamReceived);
   race_settle();
   void'(add_random(1, 40));
   void'(add_random(0, 40));
@@ -1825,12 +1965,12 @@ endtask
 task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] mask = 32'd1 << cause;
-  longint delay, irq_delay, set_cycle, expected;
+  longint delay, record_delay, irq_delay, set_cycle, expected;
   string report_note = "";
   bit kept;
 
   env.reg_write(RegIrqMask, mask);
-  race_run(kind, RegId, 0, '0, 2, value, delay, irq_delay);
+  race_run(kind, RegId, 0, '0, 2, value, delay, record_delay, irq_delay);
   set_cycle = irq_delay;
   expected  = (kind == RaceLostBurst) ? delay + 1 : UndescribedCauseCycles;
   if (delay >= 0) report_note = $sformatf(", report at +%0d", delay);
@@ -1846,7 +1986,8 @@ task automatic race_irq(race_stimulus_e kind, irq_cause_e cause);
 
   // The cause is set at the edge that opens its cycle
   for (int offset = -2; offset <= 2; offset++) begin
-    race_run(kind, RegIrqStatus, 1, mask, int'(expected) - 1 + offset, value, delay, irq_delay);
+    race_run(kind, RegIrqStatus, 1, mask, int'(expected) - 1 + offset, value, delay, record_delay,
+             irq_delay);
     env.check(irq_delay == set_cycle, $sformatf(
               "race cause %s: irq high from +%0d, %0d before", cause.name(), irq_delay, set_cycle));
     env.reg_read(RegIrqStatus, value);
