@@ -232,6 +232,9 @@ The model follows the same rule. It keeps each counter event with its cycle, or 
 until the output is seen, and a clear keeps only the outputs still to come and the input events
 raised later. Outputs of a burst still on the line can leave before the model predicts them, and
 such an output seen before a clear is taken back from the count when it is predicted.
+``race_counter_clear`` ends with that case: a clear after the fifth XGEM frame of a clean FEC burst
+of 21 codewords, with its last word still to come. XGEM_FRAMES must then count exactly the frames
+whose first beat comes after the clear, and every counter must match the model at the end.
 
 Counter saturation runs on the small configuration, whose counters are 12 bits wide.
 ``counter_saturation`` drives EXCESS_WORDS, UNDESCRIBED, SYMBOLS and BIP_ERRORS past 4,095, and
@@ -329,7 +332,8 @@ Tests
    * - ``race_counter_clear``, ``race_excess_words``
      - reads and clears around an undescribed lost event and start, a lost burst's report, a
        received burst's record and report, a long burst's ``desc_depth``-th descriptor, a failed
-       XGEM header, a stored PLOAMu message and a lone excess word, at both sizes
+       XGEM header, a stored PLOAMu message and a lone excess word, and a clear while a burst's
+       frames leave, at both sizes
    * - ``race_irq_clear``, ``race_irq_undescribed``
      - the cycle of ``irq`` and the W1C race for a lost burst, and for an undescribed lost event
        and start, at both sizes

@@ -1942,6 +1942,58 @@ task automatic race_bounded(race_stimulus_e kind, counter_e index);
          ));
 endtask
 
+// A clear while a long burst's frames leave. XGEM_FRAMES then counts the frames whose first beat
+// comes after the clear. The model predicts the burst's frames only at its last word, so it has to
+// take back those seen before the clear.
+task automatic race_clear_mid_burst();
+  usrx_plan plan;
+  logic [ApbDataW-1:0] value;
+  longint clear_cycle;
+  int frames_before, after = 0;
+  int fill_percent = env.builder.fill_percent;
+  int max_payload_words = env.builder.max_payload_words;
+
+  // Frames of up to 40 words, so that many leave before the burst ends
+  env.builder.fill_percent = 0;
+  env.builder.max_payload_words = 40;
+  plan = env.builder.burst(random_onu(), 1, 0, '{20 * DataPerCw}, '{0});
+  env.builder.fill_percent = fill_percent;
+  env.builder.max_payload_words = max_payload_words;
+  race_settle();
+  frames_before = env.sof_cycles.size();
+  void'(add(plan));
+  fork
+    env.run(plans);
+    begin
+      while (env.sof_cycles.size() < frames_before + 5) env.wait_cycles(1);
+      env.reg_write(RegCtrl, 32'h3);
+      #1ps;
+      clear_cycle = env.last_apb_cycle;
+    end
+  join
+  plans.delete();
+  env.drain();
+
+  foreach (env.sof_cycles[i]) if (i >= frames_before && env.sof_cycles[i] > clear_cycle) after++;
+  env.check(
+      env.last_word_cycle > clear_cycle && after > 0 &&
+            after < env.sof_cycles.size() - frames_before,
+      "race mid-burst: the clear did not fall between the first frame and the last word");
+  env.reg_read(RegCounter + ApbAddrW'(4 * CntXgemFrames), value);
+  env.check(
+      value == after, $sformatf(
+      "race mid-burst: XGEM_FRAMES reads %0d, with %0d frames begun after the clear", value, after
+      ));
+  env.check_registers();
+  figure("clear_mid_burst", $sformatf(
+         "clear at cycle %0d, last word at %0d; %0d of %0d frames counted",
+         clear_cycle,
+         env.last_word_cycle,
+         after,
+         env.sof_cycles.size() - frames_before
+         ));
+endtask
+
 task automatic test_race_counter_clear();
   race_counter(RaceUndescribedLost, CntUndescribed);
   race_counter(RaceUndescribedStart, CntUndescribed);
@@ -1952,6 +2004,7 @@ task automatic test_race_counter_clear();
   race_bounded(RaceHecFailure, CntHecFailed);
   race_bounded(RaceHecFailure, CntDelineationLosses);
   race_bounded(RacePloamStored, CntPloamReceived);
+  race_clear_mid_burst();
   race_settle();
   void'(add_random(1, 40));
   void'(add_random(0, 40));
