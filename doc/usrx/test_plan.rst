@@ -184,9 +184,10 @@ idle around them, and repeat the pair with the access moved one cycle at a time.
 every counter and cause is cleared on both sides, so that the model stays exact for the end of
 the test.
 
-The specification fixes the interrupt side exactly. A cause is set in the cycle after its report,
-or three cycles after an undescribed ``phy_start`` or ``phy_lost``, ``irq`` follows IRQ_STATUS in
-the same cycle, and a W1C write in the cycle that sets a cause leaves it set. ``race_irq_clear``
+The specification fixes the interrupt side exactly. A cause is raised in the cycle of its report,
+or two cycles after an undescribed ``phy_start`` or ``phy_lost``, and reads 1 from the next cycle.
+``irq`` follows IRQ_STATUS in the same cycle, and a W1C write in the cycle that raises a cause
+leaves it set. ``race_irq_clear``
 and ``race_irq_undescribed`` find the first cycle of ``irq`` after a report (lost burst) and after
 an undescribed lost event and start, check it against the specification, and then sweep a W1C
 write from two cycles before to two cycles after the edge at which the specification sets the
