@@ -231,20 +231,21 @@ this block; synthesis reports its cell count.
 | Search time per codeword of L words | ceil(L / 2) cycles | 31 cycles for 62 words, 5 for 9 words | `make test BLOCK=usrx VARIANT=unit:dv/usrx/unit/chien/tb.f TEST=throughput ARGS=+TEST=throughput` |
 | Delay buffer high-water mark | within its 512 words | 104 words | `make test BLOCK=usrx VARIANT=usrx TEST=review_u1` |
 | Delay buffer codeword records, one-word cuts every 7 cycles behind parser stalls | within the architecture's bound of 43 | 17 records | `make test BLOCK=usrx VARIANT=usrx TEST=review_record_bound` |
+| A burst of more allocations than the descriptor queue holds (40 against 32), then ordinary bursts | later bursts received and reported, every descriptor one status record | passes as the model: the long burst dropped with 40 empty records and a missed report, the six bursts after it received | `make test BLOCK=usrx VARIANT=usrx TEST=long_burst SEED=1` |
 | Decoding latency, start word to the burst's first XGEM beat | none set | 131 cycles (70 from the end of the first codeword) | `make test BLOCK=usrx VARIANT=usrx TEST=latency` |
-| Standard cells, RAM macros excluded | reported | 94,520 (three macros) | `make synth BLOCK=usrx` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +338.4 ps | `make synth BLOCK=usrx` |
-| Nets routed and router DRC violations | every net, none | 104,896 of 104,896 and 0 | `make pnr BLOCK=usrx` |
-| Worst setup and hold slack after routing, slow corner | not negative | +1,152.1 and +47.1 ps | `make pnr BLOCK=usrx` |
-| Worst setup and hold slack after routing, fast corner | not negative | +1,602.9 and +10.9 ps | `make pnr BLOCK=usrx` |
-| Routed and synthesized netlists equal to the RTL | proved | both proved (68 s and 58 s), with the control rule off as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
-| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,887 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
-| Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 95 of 95 covergroup bins | `make coverage BLOCK=usrx` |
+| Standard cells, RAM macros excluded | reported | 94,593 (three macros) | `make synth BLOCK=usrx` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | +408.3 ps | `make synth BLOCK=usrx` |
+| Nets routed and router DRC violations | every net, none | 105,219 of 105,219 and 0 | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, slow corner | not negative | +1,224.5 and +57.0 ps | `make pnr BLOCK=usrx` |
+| Worst setup and hold slack after routing, fast corner | not negative | +1,605.6 and +12.1 ps | `make pnr BLOCK=usrx` |
+| Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), with the control rule off as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
+| Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,890 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
+| Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 103 of 103 covergroup bins | `make coverage BLOCK=usrx` |
 | Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
 
 The layout figures are for the whole receiver at the shipped sizes, 191.6 um square at 45% core
 utilisation with its three macros, after detailed route, with the macros' single timing view at
-both corners. The cell count after layout (104,165) includes the buffers added by timing and hold
+both corners. The cell count after layout (104,487) includes the buffers added by timing and hold
 repair. The register files' pins sit on every third M4 track beside the macros' own supply rails,
 so the layout moves each macro by a few nanometres after placement to keep the M5 tracks off its
 pins (`syn/usrx/macro_snap.tcl`). Without that the router was left with 45 to 50 violations at
