@@ -63,15 +63,14 @@ interface olv_dba_if
 
   logic irq;
 
-  // Records counted since the latest map_done or map_abort
-  int unsigned records_in_map;
+  // Records counted since the latest map_done or map_abort. The count runs through a reset of
+  // the block, as the framer does.
+  int unsigned records_in_map = 0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (map_done === 1'b1 || map_abort === 1'b1) begin
       records_in_map <= 0;
-    end else if (map_done || map_abort) begin
-      records_in_map <= 0;
-    end else if (rec_valid && rec_ready) begin
+    end else if (rec_valid === 1'b1 && rec_ready === 1'b1) begin
       records_in_map <= records_in_map + 1;
     end
   end
@@ -106,7 +105,7 @@ interface olv_dba_if
 
   a_map_count :
   assert property (@(posedge clk) disable iff (!rst_n) map_done |-> map_count == records_in_map)
-  else $error("map_count %0d with %0d records seen", map_count, records_in_map);
+  else $error("map_count %0d with %0d records seen", $sampled(map_count), $sampled(records_in_map));
 
   a_map_done_after_records :
   assert property (@(posedge clk) disable iff (!rst_n) map_done |-> !(rec_valid && rec_ready))

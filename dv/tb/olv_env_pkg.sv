@@ -342,6 +342,11 @@ package olv_env_pkg;
     longint next_strobe;
     model_rec_t collected[$];
 
+    // What the framer holds by its own rule, which does not see the block's reset
+    model_rec_t held[$];
+    int maps_taken = 0;
+    longint ready_cycle = -1;
+
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
       this.vif = vif;
       this.cfg = cfg;
@@ -360,7 +365,7 @@ package olv_env_pkg;
       end else begin
         vif.fs_strobe <= 1'b0;
       end
-      ready = ($urandom_range(99, 0) < cfg.ready_percent);
+      ready = ($urandom_range(99, 0) < cfg.ready_percent) || (now + 1 == ready_cycle);
       vif.rec_ready <= ready;
     endfunction
 
@@ -549,8 +554,9 @@ package olv_env_pkg;
               upstream.late_records
               ));
       end
-      $display("maps checked %0d, compared with the model %0d, checks %0d, errors %0d",
-               maps_checked, maps_compared, checks, errors);
+      $display(
+          "maps checked %0d, compared with the model %0d, taken by the framer %0d, checks %0d, errors %0d",
+          maps_checked, maps_compared, downstream.maps_taken, checks, errors);
       if (errors == 0 && maps_checked > 0) begin
         $display("PASS");
       end else begin
@@ -634,6 +640,7 @@ package olv_env_pkg;
 
       now++;
       rst_n = (vif.rst_n === 1'b1);
+      framer_sample();
 
       // Reset
       if (!rst_n) begin
@@ -852,6 +859,59 @@ package olv_env_pkg;
       end
 
       if (vif.map_done === 1'b1 && !strobe) map_ended(offset);
+    endfunction
+
+    // The framer takes a record in every cycle with rec_valid and rec_ready, drops what it holds
+    // at map_abort and sends what it holds at map_done. It runs through a reset of the block.
+    function void framer_sample();
+      model_rec_t sorted[$];
+      if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) begin
+        model_rec_t record;
+        record.alloc_id = vif.rec_alloc_id;
+        record.start = vif.rec_start;
+        record.grant = vif.rec_grant;
+        record.dbru = vif.rec_dbru;
+        record.ploam = vif.rec_ploam;
+        record.profile = vif.rec_profile;
+        downstream.held.push_back(record);
+      end
+      if (vif.map_abort === 1'b1) downstream.held.delete();
+      if (vif.map_done !== 1'b1) return;
+
+      downstream.maps_taken++;
+      check(downstream.held.size() == vif.map_count, $sformatf(
+            "the framer holds %0d records at a map_done with map_count %0d",
+            downstream.held.size(),
+            vif.map_count
+            ));
+      sorted = downstream.held;
+      sorted.sort(record) with (record.start);
+      foreach (sorted[index]) begin
+        int ends;
+        ends = sorted[index].start + sorted[index].grant;
+        if (ends > cfg.frame_words) begin
+          error($sformatf(
+                "the framer holds Alloc-ID %0d at StartTime %0d with GrantSize %0d, past the frame",
+                sorted[index].alloc_id,
+                sorted[index].start,
+                sorted[index].grant
+                ));
+          break;
+        end
+        if (index > 0 && sorted[index].start < sorted[index-1].start + sorted[index-1].grant) begin
+          error($sformatf(
+                "the framer holds overlapping records: Alloc-ID %0d at %0d for %0d, Alloc-ID %0d at %0d",
+                sorted[index-1].alloc_id,
+                sorted[index-1].start,
+                sorted[index-1].grant,
+                sorted[index].alloc_id,
+                sorted[index].start
+                ));
+          break;
+        end
+      end
+      checks++;
+      downstream.held.delete();
     endfunction
 
     function void check_idle_records();

@@ -91,6 +91,7 @@ module tb;
   `include "tests_meet.svh"
   `include "tests_stress.svh"
   `include "tests_surplus.svh"
+  `include "tests_defects.svh"
 
   initial begin
     string name;
@@ -109,6 +110,7 @@ module tb;
     if (!matched) run_meet_test(name, matched);
     if (!matched) run_stress_test(name, matched);
     if (!matched) run_surplus_test(name, matched);
+    if (!matched) run_defect_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();

@@ -1,0 +1,206 @@
+// PLOAMu table under ONUs that open no burst, and a reset of the block alone in the pack phase
+
+// ONUs 0 to 7 serve the requests. The other eight ONUs (100 to 107, or 8 to 15 at small size)
+// hold requests that can never open a burst.
+function automatic int defects_served_onu(int index);
+  return index;
+endfunction
+
+function automatic int defects_idle_onu(int index);
+  return (env.cfg.num_onu > 107 ? 100 : 8) + index;
+endfunction
+
+// A PLOAM_REQ that must be taken
+task automatic defects_ploam(int onu, string label);
+  bit pslverr;
+  env.reg_write(RegPloamReq, onu, pslverr);
+  env.check(!pslverr, $sformatf(
+            "%s: PLOAM_REQ for active ONU %0d in frame %0d completed with PSLVERR",
+            label,
+            onu,
+            env.current_frame()
+            ));
+endtask
+
+// Eight requests for ONUs that open no burst: ONUs made inactive with their requests pending
+// (idle_tconts set) or active ONUs with no T-CONT. Then one request for ONU (frame mod 8) after
+// the map_done of each of 12 frames, each taken and carried by the next map.
+task automatic defects_ploam_jam(string label, bit idle_tconts);
+  int onu_of[int];
+  int profile_of[int];
+  int asked[int];
+  int frame;
+  env.start();
+  env.profile_set(0, 10);
+  for (int index = 0; index < 8; index++) begin
+    int served;
+    int idle;
+    served = defects_served_onu(index);
+    idle = defects_idle_onu(index);
+    env.onu_set(served, 0, 1);
+    env.onu_set(idle, 0, 1);
+    env.tcont_set(served, served, SourceFixed, 2 << 8, 0, 2, 0);
+    onu_of[served] = served;
+    profile_of[served] = 0;
+    if (idle_tconts) begin
+      env.tcont_set(idle, idle, SourceFixed, 2 << 8, 0, 2, 0);
+      onu_of[idle] = idle;
+      profile_of[idle] = 0;
+    end
+  end
+  env.commit();
+  env.run_frames(2);
+
+  // Frame n: the table fills with requests that open no burst
+  env.wait_map_done();
+  frame = env.current_frame();
+  for (int index = 0; index < 8; index++) defects_ploam(defects_idle_onu(index), label);
+  if (idle_tconts) begin
+    for (int index = 0; index < 8; index++) env.onu_set(defects_idle_onu(index), 0, 0);
+    env.commit();
+  end
+  env.check(env.current_frame() == frame, $sformatf(
+            "%s: the requests and the commit spilled into frame %0d", label, env.current_frame()));
+
+  // Frames n+1 to n+12
+  for (int step = 1; step <= 12; step++) begin
+    int onu;
+    env.run_frames(1);
+    env.wait_map_done();
+    frame = env.current_frame();
+    onu = defects_served_onu(frame % 8);
+    defects_ploam(onu, label);
+    asked[frame] = onu;
+  end
+  env.run_frames(2);
+
+  // A request written after map_done is carried by the map that the next pass builds
+  foreach (asked[written]) begin
+    olv_map_result map;
+    map = review_map(written + 1);
+    if (review_normal(map, label)) begin
+      review_check_layout(map, onu_of, profile_of);
+      env.check(review_ploam(map, onu_of, asked[written]) == 1, $sformatf(
+                "%s: map %0d lacks the PLOAMu of ONU %0d requested in frame %0d",
+                label,
+                (written + 2) % 65536,
+                asked[written],
+                written
+                ));
+    end
+  end
+  env.check_counters();
+endtask
+
+task automatic test_ploam_inactive();
+  defects_ploam_jam("ploam_inactive", 1);
+endtask
+
+task automatic test_ploam_no_tcont();
+  defects_ploam_jam("ploam_no_tcont", 0);
+endtask
+
+// 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
+task automatic defects_pack_provision();
+  int tconts;
+  int onus;
+  tconts = env.cfg.num_tcont < 400 ? env.cfg.num_tcont : 400;
+  onus = env.cfg.num_onu < 100 ? env.cfg.num_onu : 100;
+  env.profile_set(0, 10);
+  for (int onu = 0; onu < onus; onu++) env.onu_set(onu, 0, 1);
+  for (int alloc_id = 0; alloc_id < tconts; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id % onus, SourceFixed, 8 << 8, 0, 8, 0);
+  end
+  env.commit();
+endtask
+
+// The framer takes a record in about one cycle in 20. After it has taken 1 to 40 records of a
+// map, rst_n is asserted for 1 to 6 cycles while the framer runs on. In the first cycle out of
+// reset an APB access is made and rec_ready is high. Every map_done is checked by the framer
+// model, which drops records only at map_abort.
+task automatic test_reset_pack();
+  int iterations;
+  if (!$value$plusargs("iterations=%d", iterations)) iterations = 4;
+  env.cfg.ready_percent = 5;
+  env.start();
+  defects_pack_provision();
+  env.run_frames(3);
+
+  for (int iteration = 0; iteration < iterations; iteration++) begin
+    int target;
+    int cycles;
+    int taken;
+    longint released;
+    olv_apb_item item;
+    int unsigned arg_value;
+    target = $urandom_range(40, 1);
+    cycles = $urandom_range(6, 1);
+    arg_value = $urandom();
+
+    // The map to cut, in its pack phase
+    env.run_frames(1);
+    while (env.downstream.held.size() < target && env.open_map.done_cycle < 0) begin
+      @(negedge env.vif.clk);
+    end
+    taken = env.downstream.held.size();
+    if (taken < target) begin
+      env.error($sformatf("reset_pack: the map ended after %0d records, before the reset", taken));
+      break;
+    end
+    env.check(env.downstream.next_strobe - env.now > 2 * env.cfg.num_tcont + 64, $sformatf(
+              "reset_pack: the pack phase runs until %0d cycles before the strobe",
+              env.downstream.next_strobe - env.now
+              ));
+    $display("reset_pack: rst_n asserted for %0d cycles in cycle %0d of frame %0d, %0d records taken",
+             cycles, env.now - env.last_strobe_cycle, env.current_frame(), taken);
+    env.vif.rst_n = 1'b0;
+    env.wait_cycles(cycles);
+    env.vif.rst_n = 1'b1;
+
+    // The block leaves reset two cycles after rst_n rises
+    @(negedge env.vif.clk);
+    released = env.release_cycle;
+    item = new();
+    item.write = iteration[0];
+    item.addr = iteration[0] ? RegCmdArg1 : RegStatus;
+    item.wdata = arg_value;
+    env.apb.pending.push_back(item);
+    env.downstream.ready_cycle = released + 2;
+    while (!item.done) @(negedge env.vif.clk);
+    env.check(item.setup_cycle == released + 2, $sformatf(
+              "reset_pack: APB access in cycle %0d, the first cycle out of reset is %0d",
+              item.setup_cycle,
+              released + 2
+              ));
+    env.check(!item.pslverr, $sformatf(
+              "reset_pack: PSLVERR on the first access out of reset to 0x%03x", item.addr));
+    if (!item.write) begin
+      env.check(!item.rdata[StatusInitDone], "reset_pack: STATUS shows initialization done at once");
+    end else begin
+      int unsigned value;
+      env.read(RegCmdArg1, value);
+      env.check(value == arg_value, $sformatf(
+                "reset_pack: CMD_ARG1 reads 0x%08x after 0x%08x was written out of reset",
+                value,
+                arg_value
+                ));
+    end
+
+    // Provision again and run two maps, the framer taking records at the same rate
+    env.wait_init();
+    env.check_counters();
+    defects_pack_provision();
+    env.run_frames(3);
+  end
+  env.check_counters();
+endtask
+
+task automatic run_defect_test(string name, output bit matched);
+  matched = 1;
+  case (name)
+    "ploam_inactive": test_ploam_inactive();
+    "ploam_no_tcont": test_ploam_no_tcont();
+    "reset_pack": test_reset_pack();
+    default: matched = 0;
+  endcase
+endtask
