@@ -6,8 +6,9 @@ the plan, and who worked concrete cases through it. A second set of cases came l
 reading of the plan against the requirements. Each case below held against the plan; the fix is
 in the specification and the RTL, and the last column names the test or run that covers it. The
 later rows come from a code review of the first release and from the tests written for it. The
-last eight come from the review of the surplus redesign of release 1.1 (the first five) and from
-the tests that measured it. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
+eight after those come from the review of the surplus redesign of release 1.1 (the first five) and
+from the tests that measured it, and the last rows from cases run at the block's ports after
+release 1.1. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
@@ -270,3 +271,10 @@ The other three were gaps in the specification, which now settles them.
      - A later round sets extras aside only for T-CONTs whose deficit alone passes the minimum
        grant; a burst that a held T-CONT opens is paid from the room, with a cut if it runs out.
      - ``surplus_record 2``, ``surplus_bursts``
+   * - ONUs made inactive, or active with no T-CONT, kept their PLOAMu requests for ever, since
+       only a charge in a map that went out retired one. Eight such requests filled the table and
+       every later PLOAM_REQ completed with PSLVERR until a reset.
+     - high
+     - At the end of each fixed sweep a pending request whose ONU has no eligible T-CONT is
+       withdrawn. The table learns this from the fixed sweep's own T-CONT and ONU reads.
+     - ``cfg_basic`` (withdrawal case)

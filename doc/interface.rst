@@ -868,8 +868,25 @@ strobe's cycle is judged against the table as it was before that strobe retired 
 it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
 the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
 removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
-the fixed sweep; otherwise it stays pending for the next pass. A request whose ONU opens no burst
-stays pending.
+the fixed sweep; otherwise it stays pending for the next pass.
+
+A burst can only be opened by an eligible T-CONT, so a request whose ONU has none is withdrawn
+rather than left to hold its entry. When the fixed sweep of a pass has run to its end, every
+request pending for that pass is removed if its ONU has no eligible T-CONT in the pass, that is,
+the ONU is not active in the live table or none of the live T-CONTs on it is valid, as the tables
+stand after the pass's commit phase. A fixed sweep that a strobe abandons removes nothing. A
+request written after the pass's strobe is not removed in that pass, also when it was merged with
+a pending one; it is pending for the next pass and judged there. The removal is not counted,
+because the driver can tell it from its own tables.
+
+The removal takes effect before the pass's ``map_done``, normal or fallback, so a PLOAM_REQ write
+after that ``map_done`` is judged against the table without the removed requests. Whether a write
+between the strobe and that ``map_done`` finds them removed is not specified, and neither is it in
+a pass that ends without ``map_done``, where the removal may not happen at all. A request that a
+pass did not remove is judged again in the next pass it is pending for. For example, with ONU 100
+active and its only T-CONT valid, a request for it written in frame n, then ONU_SET of ONU 100
+inactive and COMMIT in the same frame, is pending for pass n+1, whose commit phase makes ONU 100
+inactive, and it is gone by the ``map_done`` of that pass.
 
 Packing
 -------

@@ -67,6 +67,11 @@ module olv_cfg
     output sched_t                              sched,
     output logic   [MaxProfiles-1:0][WordW-1:0] overhead,
 
+    // Reads of the sweep, watched by the PLOAMu table
+    input logic            sweep_tc_rvalid,
+    input logic [OnuW-1:0] sweep_onu_addr,
+    input logic            sweep_onu_rvalid,
+
     // PLOAMu requests
     input  logic [OnuW-1:0] sw_ploam_onu,
     output logic            sw_ploam_pending,
@@ -433,8 +438,15 @@ module olv_cfg
   ) u_ploam (
       .clk             (clk),
       .rst_n           (rst_n),
+      .phase           (phase),
       .strobe          (strobe),
       .last_map        (last_map),
+      .tc_rvalid       (sweep_tc_rvalid),
+      .tc_live_valid   (tc_rdata.live.valid),
+      .tc_live_onu     (tc_rdata.live.onu),
+      .onu_addr        (sweep_onu_addr),
+      .onu_rvalid      (sweep_onu_rvalid),
+      .onu_live_active (onu_rdata.live.active),
       .req_valid       (ploam_write),
       .req_onu         (pwdata[OnuW-1:0]),
       .req_ok          (ploam_ok),

@@ -3,7 +3,9 @@
 // A small table of ONUs with a PLOAMu request. A request is taken one cycle after its APB write,
 // so that a write in the first cycle of a frame lands together with the strobe and is not armed
 // by it. Every strobe first retires the requests charged in the map that just ended, by that
-// map's outcome, and then arms all entries, which makes them pending for the sweep.
+// map's outcome, and then arms all entries, which makes them pending for the sweep. While the
+// fixed sweep runs we watch its T-CONT and ONU reads, and when it ends we withdraw every armed
+// request whose ONU showed no eligible T-CONT, since such an ONU can never open its burst.
 
 module olv_cfg_ploam
   import olv_pkg::*;
@@ -14,6 +16,7 @@ module olv_cfg_ploam
     input logic rst_n,
 
     // Frame sequence
+    input phase_e      phase,
     input logic        strobe,
     input map_status_e last_map,
 
@@ -21,6 +24,14 @@ module olv_cfg_ploam
     input  logic            req_valid,
     input  logic [OnuW-1:0] req_onu,
     output logic            req_ok,
+
+    // Reads of the fixed sweep
+    input logic            tc_rvalid,
+    input logic            tc_live_valid,
+    input logic [OnuW-1:0] tc_live_onu,
+    input logic [OnuW-1:0] onu_addr,
+    input logic            onu_rvalid,
+    input logic            onu_live_active,
 
     // Sweep
     input  logic [OnuW-1:0] sw_onu,
@@ -42,6 +53,9 @@ module olv_cfg_ploam
     logic            armed;
     logic            charged;
     logic            charged_fixed;
+    logic            renewed;
+    logic            has_tcont;
+    logic            active;
   } entry_t;
 
   entry_t [Depth-1:0] table_q;
@@ -85,6 +99,48 @@ module olv_cfg_ploam
   // Lowest free entry
   assign take_new = (take_q && (take_hit == '0)) ? (free & (~free + Depth'(1))) : '0;
 
+  // Reads of the fixed sweep
+  //
+  // An ONU read returns ReadLatency cycles after its request, and the sweep's requests carry no
+  // tag, so we delay the address to pair it with its data.
+  logic                             scan;
+  logic                             scan_q;
+  logic                             fixed_end;
+  logic [ReadLatency-1:0][OnuW-1:0] onu_addr_q;
+  logic [      Depth-1:0]           tc_seen;
+  logic [      Depth-1:0]           onu_seen;
+  logic [      Depth-1:0]           withdraw;
+
+  assign scan = (phase == PhFixed);
+
+  // A fixed sweep that ran to its end leaves for the assured sweep, or ends the pass at a deadline
+  assign fixed_end = scan_q && (phase == PhAssured || phase == PhDone);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q     <= 1'b0;
+      onu_addr_q <= '0;
+    end else begin
+      scan_q        <= scan;
+      onu_addr_q[0] <= onu_addr;
+      for (int unsigned stage = 1; stage < ReadLatency; stage++) begin
+        onu_addr_q[stage] <= onu_addr_q[stage-1];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < Depth; index++) begin : g_seen
+    assign tc_seen[index] = scan && tc_rvalid && tc_live_valid &&
+        (table_q[index].onu == tc_live_onu);
+    assign onu_seen[index] = scan && onu_rvalid && onu_live_active &&
+        (table_q[index].onu == onu_addr_q[ReadLatency-1]);
+
+    // A request taken in this cycle counts as written after the strobe, as a renewed one does
+    assign withdraw[index] = fixed_end && table_q[index].valid && table_q[index].armed &&
+        !table_q[index].charged && !table_q[index].renewed && !take_hit[index] &&
+        !(table_q[index].has_tcont && table_q[index].active);
+  end
+
   // Retire decision at the strobe
 
   for (genvar index = 0; index < Depth; index++) begin : g_retire
@@ -123,6 +179,9 @@ module olv_cfg_ploam
             table_q[index].armed         <= table_q[index].valid;
             table_q[index].charged       <= 1'b0;
             table_q[index].charged_fixed <= 1'b0;
+            table_q[index].renewed       <= take_hit[index];
+            table_q[index].has_tcont     <= 1'b0;
+            table_q[index].active        <= 1'b0;
           end
 
           // A request taken with the strobe comes after it, so a retired entry starts again
@@ -130,9 +189,22 @@ module olv_cfg_ploam
             table_q[index].valid <= 1'b1;
             table_q[index].onu   <= take_onu_q;
           end
-        end else if (sw_charge && sw_hit[index]) begin
-          table_q[index].charged       <= 1'b1;
-          table_q[index].charged_fixed <= sw_fixed;
+        end else if (withdraw[index]) begin
+          table_q[index] <= '0;
+        end else begin
+          if (sw_charge && sw_hit[index]) begin
+            table_q[index].charged       <= 1'b1;
+            table_q[index].charged_fixed <= sw_fixed;
+          end
+          if (take_hit[index] && table_q[index].armed) begin
+            table_q[index].renewed <= 1'b1;
+          end
+          if (tc_seen[index]) begin
+            table_q[index].has_tcont <= 1'b1;
+          end
+          if (onu_seen[index]) begin
+            table_q[index].active <= 1'b1;
+          end
         end
 
         if (take_new[index]) begin
@@ -141,7 +213,10 @@ module olv_cfg_ploam
               onu: take_onu_q,
               armed: 1'b0,
               charged: 1'b0,
-              charged_fixed: 1'b0
+              charged_fixed: 1'b0,
+              renewed: 1'b0,
+              has_tcont: 1'b0,
+              active: 1'b0
           };
         end
       end
@@ -185,6 +260,21 @@ module olv_cfg_ploam
 
   olv_cfg_ploam_charged_armed_a :
   assert property (@(posedge clk) disable iff (!rst_n) charged_unarmed == '0);
+
+  // The sweep charges only an ONU that an eligible T-CONT opened, which its reads must have shown
+  logic [Depth-1:0] charged_unseen;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_charged_unseen
+    assign charged_unseen[index] = table_q[index].valid && table_q[index].charged &&
+        !(table_q[index].has_tcont && table_q[index].active);
+  end
+
+  olv_cfg_ploam_charged_seen_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fixed_end |-> charged_unseen == '0);
+
+  // The strobe and the end of a fixed sweep never share a cycle
+  olv_cfg_ploam_end_strobe_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fixed_end && strobe));
 `endif
 
 endmodule

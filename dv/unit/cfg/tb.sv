@@ -178,6 +178,9 @@ module tb;
       .onu_rdata             (onu_rdata),
       .sched                 (sched),
       .overhead              (overhead),
+      .sweep_tc_rvalid       (tc_rvalid[TcReqSweep]),
+      .sweep_onu_addr        (onu_req[OnuReqSweep].onu),
+      .sweep_onu_rvalid      (onu_rvalid[OnuReqSweep]),
       .sw_ploam_onu          (sw_ploam_onu),
       .sw_ploam_pending      (sw_ploam_pending),
       .sw_ploam_charge       (sw_ploam_charge),
@@ -228,6 +231,49 @@ module tb;
     errors++;
     $error("%0t: %s", $time, text);
   endtask
+
+  // Fixed sweep, played by the testbench: every slot's T-CONT entry, then the entry of its ONU, as
+  // the PLOAMu table expects to see them
+
+  int unsigned            sweep_slot = 0;
+  int unsigned            sweep_landed = 0;
+  int unsigned            sweep_onu_sent = 0;
+  int unsigned            sweep_onu_back = 0;
+  logic        [OnuW-1:0] sweep_onu           [NumTcont];
+  bit                     sweep_done;
+  bit                     sweep_scan_q = 1'b0;
+
+  assign sweep_done = (sweep_onu_back == NumTcont);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || phase != PhFixed) begin
+      sweep_slot     <= 0;
+      sweep_landed   <= 0;
+      sweep_onu_sent <= 0;
+      sweep_onu_back <= 0;
+    end else begin
+      if (tc_valid[TcReqSweep] && tc_gnt[TcReqSweep]) sweep_slot <= sweep_slot + 1;
+      if (tc_rvalid[TcReqSweep]) begin
+        sweep_onu[sweep_landed] <= tc_rdata.live.onu;
+        sweep_landed <= sweep_landed + 1;
+      end
+      if (onu_valid[OnuReqSweep] && onu_gnt[OnuReqSweep]) sweep_onu_sent <= sweep_onu_sent + 1;
+      // A stolen read from before the sweep may still land in its first cycles
+      if (onu_rvalid[OnuReqSweep] && sweep_onu_back < sweep_onu_sent) begin
+        sweep_onu_back <= sweep_onu_back + 1;
+      end
+    end
+  end
+
+  // The table withdraws in the cycle after the phase leaves the fixed sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_scan_q <= 1'b0;
+    end else begin
+      if (sweep_scan_q && phase inside {PhAssured, PhDone}) m_fixed_end();
+      sweep_scan_q <= (phase == PhFixed);
+    end
+  end
 
   // Frame timing and the sequence the frame sequencer would play
 
@@ -310,7 +356,7 @@ module tb;
             end
           end
           PhFixed: begin
-            if (fixed_count == FixedCycles) begin
+            if (fixed_count >= FixedCycles && sweep_done) begin
               phase       <= PhDone;
               phase_start <= 1'b1;
             end else begin
@@ -363,6 +409,8 @@ module tb;
     tc_req[TcReqHint] = '{lane_we: '0, slot: steal_slot ^ SlotW'(1), wdata: '0};
     tc_valid[TcReqCfgSweep] = csw_tc_valid;
     tc_req[TcReqCfgSweep] = csw_tc_req;
+    tc_valid[TcReqSweep] = (phase == PhFixed) && (sweep_slot < NumTcont) && !peek_active;
+    tc_req[TcReqSweep] = '{lane_we: '0, slot: SlotW'(sweep_slot), wdata: '0};
     tc_valid[TcReqPack] = peek_tc_valid;
     tc_req[TcReqPack] = peek_tc_req;
     tc_valid[TcReqCmd] = cmd_tc_valid;
@@ -373,8 +421,13 @@ module tb;
     onu_req = '0;
     onu_valid[OnuReqCfgSweep] = csw_onu_valid;
     onu_req[OnuReqCfgSweep] = csw_onu_req;
-    onu_valid[OnuReqSweep] = steal_onu && !csw_onu_valid && !peek_active;
-    onu_req[OnuReqSweep] = '{lane_we: '0, onu: steal_onu_index, wdata: '0};
+    if (phase == PhFixed) begin
+      onu_valid[OnuReqSweep] = (sweep_onu_sent < sweep_landed) && !csw_onu_valid && !peek_active;
+      onu_req[OnuReqSweep]   = '{lane_we: '0, onu: sweep_onu[sweep_onu_sent], wdata: '0};
+    end else begin
+      onu_valid[OnuReqSweep] = steal_onu && !csw_onu_valid && !peek_active;
+      onu_req[OnuReqSweep]   = '{lane_we: '0, onu: steal_onu_index, wdata: '0};
+    end
     onu_valid[OnuReqPack] = peek_onu_valid;
     onu_req[OnuReqPack] = peek_onu_req;
     onu_valid[OnuReqCmd] = cmd_onu_valid;
@@ -436,30 +489,32 @@ module tb;
     bit armed;
     bit charged;
     bit fixed;
+    bit renewed;
   } ploam_entry_t;
 
-  tc_conf_t                     m_shadow       [NumTcont];
-  tc_conf_t                     m_live         [NumTcont];
-  tc_state_t                    m_state        [NumTcont];
-  stat_rec_t    [          1:0] m_stat         [NumTcont];
-  hint_rec_t    [HintSlots-1:0] m_hint         [NumTcont];
-  onu_conf_t                    m_onu_shadow   [  NumOnu];
-  onu_conf_t                    m_onu_live     [  NumOnu];
+  tc_conf_t                     m_shadow        [NumTcont];
+  tc_conf_t                     m_live          [NumTcont];
+  tc_state_t                    m_state         [NumTcont];
+  stat_rec_t    [          1:0] m_stat          [NumTcont];
+  hint_rec_t    [HintSlots-1:0] m_hint          [NumTcont];
+  onu_conf_t                    m_onu_shadow    [  NumOnu];
+  onu_conf_t                    m_onu_live      [  NumOnu];
   sched_t                       m_sched_shadow;
   sched_t                       m_sched_live;
-  logic         [    WordW-1:0] m_ovh_shadow   [       4];
-  logic         [    WordW-1:0] m_ovh_live     [       4];
-  logic         [         31:0] m_rd           [   NumRd];
+  logic         [    WordW-1:0] m_ovh_shadow    [       4];
+  logic         [    WordW-1:0] m_ovh_live      [       4];
+  logic         [         31:0] m_rd            [   NumRd];
   bit                           m_read_done;
   bit                           m_read_found;
   int unsigned                  m_result;
   int unsigned                  m_executed;
   int unsigned                  m_refused;
-  int unsigned                  m_result_count [       4];
-  command_t                     mq             [       $];
+  int unsigned                  m_result_count  [       4];
+  command_t                     mq              [       $];
   int unsigned                  lag;
-  ploam_entry_t                 m_ploam        [  NumOnu];
+  ploam_entry_t                 m_ploam         [  NumOnu];
   int unsigned                  m_commits;
+  int unsigned                  m_withdrawn = 0;
 
   function automatic tc_state_t m_reset_state(input int unsigned slot);
     tc_state_t state;
@@ -479,7 +534,7 @@ module tb;
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
       m_onu_shadow[onu] = '0;
       m_onu_live[onu]   = '0;
-      m_ploam[onu]      = '{0, 0, 0, 0};
+      m_ploam[onu]      = '{0, 0, 0, 0, 0};
     end
     m_sched_shadow = '{min_grant: 16, poll_interval: 8, deadline: 34000};
     m_sched_live   = m_sched_shadow;
@@ -669,13 +724,36 @@ module tb;
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
       if (m_ploam[onu].charged) begin
         if (outcome == MapNormal || (outcome == MapFallback && m_ploam[onu].fixed)) begin
-          m_ploam[onu] = '{0, 0, 0, 0};
+          m_ploam[onu] = '{0, 0, 0, 0, 0};
         end else begin
           m_ploam[onu].charged = 0;
           m_ploam[onu].fixed   = 0;
         end
       end
-      m_ploam[onu].armed = m_ploam[onu].present;
+      m_ploam[onu].armed   = m_ploam[onu].present;
+      m_ploam[onu].renewed = 0;
+    end
+  endfunction
+
+  function automatic bit m_eligible(input int unsigned onu);
+    bit found;
+    found = 0;
+    for (int unsigned slot = 0; slot < NumTcont; slot++) begin
+      found |= m_live[slot].valid && (m_live[slot].onu == OnuW'(onu));
+    end
+    return found && m_onu_live[onu].active;
+  endfunction
+
+  // End of a fixed sweep: pending requests of ONUs with no eligible T-CONT are withdrawn
+  function automatic void m_fixed_end();
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      if (m_ploam[onu].present && m_ploam[onu].armed && !m_ploam[onu].charged &&
+          !m_ploam[onu].renewed && !m_eligible(
+              onu
+          )) begin
+        m_ploam[onu] = '{0, 0, 0, 0, 0};
+        m_withdrawn++;
+      end
     end
   endfunction
 
@@ -684,9 +762,12 @@ module tb;
     used = 0;
     for (int unsigned index = 0; index < NumOnu; index++) used += m_ploam[index].present;
     if (onu >= NumOnu) return 0;
-    if (m_ploam[onu].present) return 1;
+    if (m_ploam[onu].present) begin
+      if (m_ploam[onu].armed) m_ploam[onu].renewed = 1;
+      return 1;
+    end
     if (used == PloamDepth) return 0;
-    m_ploam[onu] = '{1, 0, 0, 0};
+    m_ploam[onu] = '{1, 0, 0, 0, 0};
     return 1;
   endfunction
 
@@ -867,8 +948,14 @@ module tb;
       if (same_frame && frame_idx != start_frame) begin
         fail($sformatf("%s: no quiet window in the frame of the check", where));
       end
+      // Commands starved of the T-CONT port by the fixed sweep may still be finishing
       queue_count(count);
-      if (count == mq.size()) break;
+      for (
+          int tries = 0; tries < 16 && count != mq.size() && cyc_in_frame < WindowEnd; tries++
+      ) begin
+        queue_count(count);
+      end
+      if (count == mq.size() && cyc_in_frame < WindowEnd) break;
       if (same_frame) begin
         fail($sformatf("%s: queue holds %0d commands, model %0d", where, count, mq.size()));
         same_frame = 0;
@@ -1512,7 +1599,29 @@ module tb;
     check_all("strobe during the commit phase, next frame");
   endtask
 
+  function automatic logic [31:0] onu_arg0(input int unsigned onu, input bit active);
+    return {15'b0, active, 6'b0, 2'b0, 8'(onu)};
+  endfunction
+
+  // Every ONU active with one live T-CONT, so that its requests are kept
+  task automatic provision_onus();
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      int unsigned alloc;
+      alloc = m_shadow[onu].valid ? m_shadow[onu].alloc_id : onu;
+      cmd(OpTcontSet, tcont_arg0(alloc, onu, 0, 0), 32'h0, 32'h0, limit_arg(5, 0));
+      cmd(OpOnuSet, onu_arg0(onu, 1'b1));
+    end
+    cmd(OpCommit);
+    wait_frames(2);
+    check_all("ONUs provisioned", 1'b0);
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      if (!m_eligible(onu)) fail($sformatf("ONU %0d not eligible after provisioning", onu));
+    end
+  endtask
+
   task automatic test_ploam();
+    provision_onus();
+
     // Range, merge and full table
     wait_strobe();
     align(10);
@@ -1581,6 +1690,59 @@ module tb;
     random_outcome = 1;
   endtask
 
+  // Requests of ONUs that cannot open a burst are withdrawn at the end of the fixed sweep
+  task automatic test_ploam_withdraw();
+    random_outcome = 0;
+    next_outcome   = MapNone;
+    apply_reset(2);
+    check_all("reset before the withdrawal case", 1'b0);
+    provision_onus();
+
+    // Frame k: the table fills, then ONU 7 loses its T-CONT and ONUs 5 and 6 go inactive
+    wait_strobe();
+    align(WindowEnd - 40);
+    ploam_request(4);
+    ploam_request(5);
+    ploam_request(6);
+    ploam_request(7);
+    ploam_request(3);
+    if (m_ploam[3].present) fail("withdrawal case: the table was not full");
+    cmd(OpTcontDel, 32'(m_shadow[7].alloc_id));
+    cmd(OpOnuSet, onu_arg0(5, 1'b0));
+    cmd(OpOnuSet, onu_arg0(6, 1'b0));
+    cmd(OpCommit);
+
+    // Frame k+1: a request for ONU 5 written during the fixed sweep keeps it for one more pass
+    wait_strobe();
+    while (!(phase == PhFixed && fixed_count >= 2)) tick();
+    ploam_request(5);
+    while (phase == PhFixed) tick();
+    tick(3);
+    check_ploam("after the first fixed sweep");
+    if (m_ploam[6].present || m_ploam[7].present || !m_ploam[5].present || !m_ploam[4].present) begin
+      fail("withdrawal case: the model kept or dropped the wrong requests");
+    end
+    ploam_request(3);
+    ploam_request(2);
+    ploam_request(1);
+    if (!m_ploam[3].present || !m_ploam[2].present || m_ploam[1].present) begin
+      fail("withdrawal case: freed entries not taken as the case needs");
+    end
+
+    // Frame k+2: the renewed request goes too, and the requests of active ONUs stay
+    wait_strobe();
+    while (phase != PhDone) tick();
+    tick(3);
+    check_ploam("after the second fixed sweep");
+    if (m_ploam[5].present || !m_ploam[4].present || !m_ploam[3].present || !m_ploam[2].present)
+    begin
+      fail("withdrawal case: the renewed request was kept or an eligible one dropped");
+    end
+    ploam_request(1);
+    check_ploam("request after the withdrawal");
+    random_outcome = 1;
+  endtask
+
   task automatic test_reset_mid_command();
     // Reset with commands running and a commit sweep in progress
     align(50);
@@ -1635,7 +1797,11 @@ module tb;
       end else if (choice < 88) begin
         int unsigned onu;
         onu = $urandom_range(NumOnu - 1, 0);
-        if (m_ploam_pending(onu) && cyc_in_frame > 2 && cyc_in_frame < FrameCycles - 4) begin
+        if (m_ploam_pending(
+                onu
+            ) && m_eligible(
+                onu
+            ) && cyc_in_frame > 2 && cyc_in_frame < FrameCycles - 4) begin
           ploam_charge(onu, $urandom_range(1, 0));
         end
       end else if (choice < 91) begin
@@ -1675,6 +1841,7 @@ module tb;
     test_sweep_rate();
     test_strobe_in_commit();
     test_ploam();
+    test_ploam_withdraw();
     test_reset_mid_command();
     test_events();
     random_outcome = 1;
@@ -1683,6 +1850,8 @@ module tb;
     for (int unsigned index = 0; index < 4; index++) begin
       if (m_result_count[index] == 0) fail($sformatf("result code %0d never produced", index));
     end
+    if (m_withdrawn == 0) fail("no PLOAMu request was withdrawn");
+    $display("PLOAMu requests withdrawn %0d", m_withdrawn);
     $display("commits %0d, results ok %0d slot_busy %0d not_found %0d bad_arg %0d", m_commits,
              m_result_count[0], m_result_count[1], m_result_count[2], m_result_count[3]);
     if (errors == 0) $display("PASS");
