@@ -327,7 +327,9 @@ The emitter opens the map at the strobe and latches the deadline that is live th
 deadline of one cycle must be watched before the commit phase could change it. It takes cycle 0
 of the frame as the strobe cycle: a map still open there, even one whose ``map_done`` falls in
 that cycle, is lost and aborted in cycle 1. A deadline abort comes in cycle D+1, so the two never
-meet.
+meet. A reset clears the emitter's queue but not the framer's copy of the records already sent, so
+the emitter raises ``map_abort`` once in its first cycle out of reset. No map can be open that
+early, because the initialization sweep runs first.
 
 Configuration
 -------------

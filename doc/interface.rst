@@ -305,7 +305,9 @@ not reach stay stored and are consumed two passes later, where they count in DRO
 such a pass are bound by the invariants only.
 
 Records of one map are never interleaved with those of another. After ``map_abort`` the framer
-discards every record received since the last ``map_done``.
+discards every record received since the last ``map_done``. Besides the two aborts above,
+``map_abort`` comes once after every reset (see `Reset and initialization`_), so the framer never
+holds records of two maps at a ``map_done``.
 
 Configuration
 -------------
@@ -959,9 +961,17 @@ Reset and initialization
 
 ``rst_n`` resets the whole block, which has one clock domain; it is synchronized inside, so the
 block leaves reset two cycles after ``rst_n`` rises. Reset returns every register to its default,
-abandons any map in progress without ``map_abort``, clears the quiet-window and PLOAMu tables and
-starts the initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to
-its reset state. While reset is asserted ``pready`` is low. During the initialization sweep APB
+abandons any map in progress, clears the quiet-window and PLOAMu tables and starts the
+initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to its reset
+state. From the moment ``rst_n`` falls until the block has left reset no port takes a transfer:
+``pready``, ``rec_valid``, ``qw_ready`` and ``hint_ready`` are low, and ``st_valid`` and
+``fs_strobe`` are ignored.
+
+The framer does not see the block's reset and may hold records of the map that the reset cut, so
+the block asserts ``map_abort`` once as it leaves reset. Counting the rising edges of ``clk`` from
+the first one at which ``rst_n`` is high (edge 1), the block leaves reset at edge 2 and
+``map_abort`` is high for the one cycle from edge 3 to edge 4, so it is sampled high at edge 4
+only. It comes after every reset, whether or not records were sent, and counts in no counter. During the initialization sweep APB
 accesses complete normally and commands queue, records are ignored and strobes produce no map.
 ``qw_ready`` and ``hint_ready`` stay low until the first strobe after initialization, because the
 frame that a request belongs to is known only from then on. STATUS bit 0 is set when the sweep ends. The first strobe

@@ -3,7 +3,8 @@
 // Records from the packer pass through a two-entry queue to the framer and are counted there. Once
 // the packer is done and the queue is empty the map completes, unless the strobe or the deadline
 // comes first, in which case the queue is dropped and the map aborted instead. Records that arrive
-// while no map is being collected are taken and dropped, so an abandoned walk never blocks.
+// while no map is being collected are taken and dropped, so an abandoned walk never blocks. One
+// abort also follows every reset, because the framer may still hold records of a map it cut.
 
 module olv_emit
   import olv_pkg::*;
@@ -144,12 +145,23 @@ module olv_emit
     end
   end
 
+  // Abort after reset
+  logic reset_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_abort <= 1'b1;
+    end else begin
+      reset_abort <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_abort <= 1'b0;
       events    <= '0;
     end else begin
-      map_abort            <= deadline_now || lost_now;
+      map_abort            <= deadline_now || lost_now || reset_abort;
       events               <= '0;
       events.deadline_miss <= deadline_now;
       events.map_lost      <= lost_now;
@@ -268,6 +280,13 @@ module olv_emit
 
   olv_emit_no_record_with_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(pack_done && in_valid));
+
+  // One abort in the first cycle after reset, and no map can be open by then
+  olv_emit_reset_abort_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_abort |-> !map_open && !collecting);
+
+  olv_emit_reset_abort_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(reset_abort) |-> map_abort);
 
   olv_emit_queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QueueCountW'(QueueDepth));
