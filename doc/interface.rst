@@ -965,7 +965,8 @@ abandons any map in progress, clears the quiet-window and PLOAMu tables and star
 initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to its reset
 state. From the moment ``rst_n`` falls until the block has left reset no port takes a transfer:
 ``pready``, ``rec_valid``, ``qw_ready`` and ``hint_ready`` are low, and ``st_valid`` and
-``fs_strobe`` are ignored.
+``fs_strobe`` are ignored. When ``rst_n`` is low from power-up, this holds from the first rising
+edge of ``clk``.
 
 The framer does not see the block's reset and may hold records of the map that the reset cut, so
 the block asserts ``map_abort`` once as it leaves reset. Counting the rising edges of ``clk`` from
