@@ -942,6 +942,12 @@ module tb;
 
     onu_set(model, 29, 0, 0, 1);
     tcont_set(model, 29, 1, 0, SourceFixed, 0, rate(5), 0, 5, 0);
+
+    // ONUs 1 to 7 keep their requests: each is active with a T-CONT that never takes a word
+    for (int onu = 1; onu < 8; onu++) begin
+      onu_set(model, 29, onu, 0, 1);
+      tcont_set(model, 29, 8 + onu, onu, SourceFixed, 0, 0, 0, 0, 0);
+    end
     push(model, 29, OpCommit);
     model.strobe(30, OutcomeNone);
     expect_maps(model, "ploam map 31", '{record(1, 0, 5, 0, 0, 0)}, '{record(1, 0, 5, 0, 0, 0)});
