@@ -277,11 +277,11 @@ The other three were gaps in the specification, which now settles them.
      - high
      - At the end of each fixed sweep a pending request whose ONU has no eligible T-CONT is
        withdrawn. The table learns this from the fixed sweep's own T-CONT and ONU reads.
-     - ``cfg_basic`` (withdrawal case)
+     - ``ploam_inactive``, ``ploam_no_tcont``, ``cfg_basic`` (withdrawal case)
    * - A reset of the block alone in the pack phase left the records already taken with the
        framer, which does not see that reset, so after the next map it held 437 records against
        a count of 400, with overlapping StartTimes.
      - high
      - ``map_abort`` is asserted once as the block leaves reset, in the third cycle after
        ``rst_n`` rises, whether or not a map was cut.
-     - ``olv_emit`` reset-abort assertions
+     - ``reset_pack``, ``stress_reset``, ``olv_emit`` reset-abort assertions
