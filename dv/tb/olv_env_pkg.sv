@@ -54,6 +54,9 @@ package olv_env_pkg;
   import olv_regs_pkg::*;
   import olv_model_pkg::olv_model;
   import olv_model_pkg::model_rec_t;
+  import olv_model_pkg::model_ploam_answer_e;
+  import olv_model_pkg::PloamTaken;
+  import olv_model_pkg::PloamEither;
   import olv_scoreboard_pkg::compare;
   import olv_scoreboard_pkg::check_invariants;
 
@@ -477,6 +480,7 @@ package olv_env_pkg;
     bit expected_predictable;
     longint abort_due = -1;
     longint abort_optional = -1;
+    longint reset_abort_due = -1;
     bit deadline_aborted = 0;
 
     // Shadow of what the testbench has configured
@@ -509,6 +513,7 @@ package olv_env_pkg;
     longint quiet_port_done = 0;
     bit hold_inputs = 0;
     bit verbose = 0;
+    int ploam_open_answers = 0;
 
 
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
@@ -557,6 +562,10 @@ package olv_env_pkg;
       $display(
           "maps checked %0d, compared with the model %0d, taken by the framer %0d, checks %0d, errors %0d",
           maps_checked, maps_compared, downstream.maps_taken, checks, errors);
+      if (ploam_open_answers > 0 || model.ploam_unsure_gone > 0) begin
+        $display("PLOAM_REQ writes with either answer allowed %0d, unsure requests found gone %0d",
+                 ploam_open_answers, model.ploam_unsure_gone);
+      end
       if (errors == 0 && maps_checked > 0) begin
         $display("PASS");
       end else begin
@@ -645,6 +654,19 @@ package olv_env_pkg;
       // Reset
       if (!rst_n) begin
         if (!in_reset) enter_reset();
+
+        // Under +random_init rst_n may start low with no falling edge, so the outputs keep their
+        // random contents until the first clock edge
+        if (release_cycle >= 0 && (vif.rec_valid === 1'b1 || vif.pready === 1'b1 ||
+                                   vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1)) begin
+          error($sformatf(
+                "rec_valid %b, pready %b, qw_ready %b or hint_ready %b high while rst_n is low",
+                vif.rec_valid,
+                vif.pready,
+                vif.qw_ready,
+                vif.hint_ready
+                ));
+        end
         finished = apb.sample(now);
         if (vif.fs_strobe === 1'b1) begin
           downstream.strobe_taken();
@@ -653,9 +675,12 @@ package olv_env_pkg;
         drive_inputs();
         return;
       end
+      // The block leaves reset at the second rising edge with rst_n high and raises map_abort
+      // for the cycle that ends at the fourth
       if (in_reset) begin
         in_reset = 0;
         release_cycle = now;
+        reset_abort_due = now + 3;
         init_known = 0;
       end
 
@@ -691,6 +716,7 @@ package olv_env_pkg;
       block_frame = 0;
       abort_due = -1;
       abort_optional = -1;
+      reset_abort_due = -1;
       deadline_aborted = 0;
       last_status_cycle = -1000;
 
@@ -828,7 +854,9 @@ package olv_env_pkg;
 
       if (vif.map_abort === 1'b1) begin
         downstream.collected.delete();
-        if (abort_due >= 0 && now == abort_due) begin
+        if (reset_abort_due >= 0 && now == reset_abort_due) begin
+          reset_abort_due = -1;
+        end else if (abort_due >= 0 && now == abort_due) begin
           abort_due = -1;
         end else if (abort_optional >= 0 && now == abort_optional) begin
           // A fallback map with no record out yet was lost to the strobe
@@ -848,6 +876,10 @@ package olv_env_pkg;
       end else if (abort_due >= 0 && now > abort_due) begin
         error("no map_abort in the cycle after a strobe that abandoned a map");
         abort_due = -1;
+      end
+      if (reset_abort_due >= 0 && now > reset_abort_due) begin
+        error("no map_abort at the fourth rising edge of clk after rst_n rose");
+        reset_abort_due = -1;
       end
       if (abort_optional >= 0 && now > abort_optional) abort_optional = -1;
 
@@ -943,6 +975,7 @@ package olv_env_pkg;
       if (offset > map_cycles_highest) map_cycles_highest = offset;
       open_map.records = downstream.collected;
       downstream.collected.delete();
+      model.ploam_map_done(open_map.records);
       if (verbose) begin
         $display("[%0d] map %0d: %s, %0d records, map_done in cycle %0d%s", now,
                  (open_map.frame + 1) % 65536, status == 2 ? "fallback" : "normal",
@@ -1114,15 +1147,20 @@ package olv_env_pkg;
         note_window(apb_quiet_expected, item.wdata[3:0], item.wdata[31:16]);
         apb_quiet_cycle = now;
       end else if (item.addr == RegPloamReq) begin
-        bit expected;
-        expected =
-            model.ploam_req(block_frame, item.wdata[7:0], running && last_strobe_cycle == now);
-        check(item.pslverr == expected, $sformatf(
-              "PLOAM_REQ for ONU %0d: PSLVERR %b, expected %b",
-              item.wdata[7:0],
-              item.pslverr,
-              expected
-              ));
+        model_ploam_answer_e expected;
+        expected = model.ploam_judge(item.wdata[7:0], running && last_strobe_cycle == now);
+        if (expected == PloamEither) ploam_open_answers++;
+        if (expected != PloamEither) begin
+          check(item.pslverr == (expected != PloamTaken), $sformatf(
+                "PLOAM_REQ for ONU %0d: PSLVERR %b, expected %b",
+                item.wdata[7:0],
+                item.pslverr,
+                expected != PloamTaken
+                ));
+        end
+        if (expected == PloamTaken || (expected == PloamEither && !item.pslverr)) begin
+          model.ploam_take(item.wdata[7:0]);
+        end
       end else begin
         check(!item.pslverr, $sformatf("PSLVERR writing 0x%03x", item.addr));
         if (item.addr == RegMapCycles) map_cycles_highest = 0;

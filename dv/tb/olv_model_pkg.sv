@@ -109,11 +109,22 @@ package olv_model_pkg;
     int words;
   } model_quiet_t;
 
+  // A doomed request is removed by its pass, at the latest by the pass's map_done. An unsure one
+  // may have been removed by a pass that ended without map_done.
   typedef struct {
     int onu;
     bit charged;
     bit charged_fixed;
+    bit doomed;
+    bit unsure;
   } model_ploam_t;
+
+  // Answer to a PLOAM_REQ write
+  typedef enum int {
+    PloamTaken,
+    PloamRefused,
+    PloamEither
+  } model_ploam_answer_e;
 
   typedef struct {
     int op;
@@ -184,6 +195,7 @@ package olv_model_pkg;
     model_ploam_t ploam_table[$];
     model_command_t command_queue[$];
     model_ploam_t ploam_before_strobe[$];
+    int ploam_unsure_gone = 0;
 
     // Records and hints that an abandoned pass may have left stored
     model_status_t ghost_record[];
@@ -675,20 +687,99 @@ package olv_model_pkg;
     // PLOAMu requests
 
     // A write in a strobe's cycle is judged against the table as it was
-    // before that strobe. We then add it to the table the strobe left, so
-    // a request merged with one that the strobe retires is kept.
+    // before that strobe. A doomed or unsure entry may already be gone, so
+    // a write that finds the table full only with them may go either way.
+    // A write for the ONU of such an entry is taken either way, merged or
+    // into the entry that its removal freed.
+    function model_ploam_answer_e ploam_judge(int onu, bit strobe_cycle = 0);
+      model_ploam_t table_seen[$];
+      int certain = 0;
+      if (onu >= num_onu) return PloamRefused;
+      table_seen = strobe_cycle ? ploam_before_strobe : ploam_table;
+      foreach (table_seen[index]) begin
+        if (table_seen[index].onu == onu) return PloamTaken;
+        if (!table_seen[index].doomed && !table_seen[index].unsure) certain++;
+      end
+      if (table_seen.size() < ploam_depth) return PloamTaken;
+      if (certain >= ploam_depth) return PloamRefused;
+      return PloamEither;
+    endfunction
+
+    // A taken write joins the table the strobe left. It was written after
+    // the strobe of the pass in progress, so that pass does not remove it.
+    function void ploam_take(int onu);
+      foreach (ploam_table[index]) begin
+        if (ploam_table[index].onu == onu) begin
+          ploam_table[index].doomed = 0;
+          ploam_table[index].unsure = 0;
+          return;
+        end
+      end
+      ploam_table.push_back('{onu: onu, default: 0});
+    endfunction
+
+    // PSLVERR of a write; one that may go either way is taken as refused
     function bit ploam_req(int frame, int onu, bit strobe_cycle = 0);
-      bit pending_before = 0;
-      int entries_before = ploam_table.size();
-      if (onu >= num_onu) return 1;
-      if (strobe_cycle) begin
-        entries_before = ploam_before_strobe.size();
-        foreach (ploam_before_strobe[index])
-        if (ploam_before_strobe[index].onu == onu) pending_before = 1;
-      end else pending_before = ploam_pending(onu);
-      if (!pending_before && entries_before >= ploam_depth) return 1;
-      if (!ploam_pending(onu)) ploam_table.push_back('{onu: onu, charged: 0, charged_fixed: 0});
-      return 0;
+      model_ploam_answer_e answer;
+      answer = ploam_judge(onu, strobe_cycle);
+      if (answer == PloamTaken) ploam_take(onu);
+      return answer != PloamTaken;
+    endfunction
+
+    // After the fixed sweep every pending request whose ONU has no eligible
+    // T-CONT is removed. Every entry in the table now is pending for the
+    // pass, because the pass runs at its strobe.
+    function void ploam_withdraw();
+      bit has_eligible[];
+      has_eligible = new[num_onu];
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        if (eligible(slot)) has_eligible[live_tcont[slot].onu] = 1;
+      end
+      foreach (ploam_table[index]) begin
+        if (!has_eligible[ploam_table[index].onu]) begin
+          ploam_table[index].doomed = 1;
+          ploam_table[index].unsure = 0;
+        end
+      end
+    endfunction
+
+    // An unsure request whose ONU opens a burst may or may not be charged
+    function void ploam_check_unsure();
+      foreach (ploam_table[index]) begin
+        if (ploam_table[index].unsure && onu_open[ploam_table[index].onu]) predictable = 0;
+      end
+    endfunction
+
+    // At map_done the doomed requests are gone, and the map shows whether
+    // an unsure request on a burst it carries still existed
+    function void ploam_map_done(model_rec_t records[$]);
+      for (int index = ploam_table.size() - 1; index >= 0; index--) begin
+        model_ploam_t entry = ploam_table[index];
+        bit seen = 0;
+        bit carried = 0;
+        if (entry.doomed) begin
+          ploam_table.delete(index);
+          continue;
+        end
+        if (!entry.unsure) continue;
+        foreach (records[position]) begin
+          model_tcont_conf_t conf = live_tcont[slot_of(records[position].alloc_id)];
+          if (conf.valid && conf.alloc_id == records[position].alloc_id && conf.onu == entry.onu)
+          begin
+            seen = 1;
+            if (records[position].ploam) carried = 1;
+          end
+        end
+        if (!seen) continue;
+        if (carried) begin
+          ploam_table[index].unsure = 0;
+        end else begin
+          // The model charged it, so the maps that follow may differ in their surplus
+          ploam_table.delete(index);
+          ploam_unsure_gone++;
+          abandoned = 1;
+        end
+      end
     endfunction
 
     // A request charged in the map that just ended leaves the table when
@@ -696,7 +787,12 @@ package olv_model_pkg;
     function void retire_ploam(int outcome);
       for (int index = ploam_table.size() - 1; index >= 0; index--) begin
         model_ploam_t entry = ploam_table[index];
-        if (entry.charged && (outcome == OutcomeNormal ||
+        if (entry.doomed && outcome == OutcomeNone) begin
+          ploam_table[index].doomed = 0;
+          ploam_table[index].unsure = 1;
+        end else if (entry.doomed) begin
+          ploam_table.delete(index);
+        end else if (entry.charged && (outcome == OutcomeNormal ||
                               (outcome == OutcomeFallback && entry.charged_fixed)))
           ploam_table.delete(index);
         else begin
@@ -896,6 +992,7 @@ package olv_model_pkg;
       end
 
       fixed_sweep(frame);
+      ploam_withdraw();
       fixed_state = slot_state;
       fixed_resume = resume;
       fixed_turn_open = turn_open;
@@ -909,6 +1006,7 @@ package olv_model_pkg;
       slot_state[slot].guaranteed = slot_state[slot].grant;
       surplus_rounds();
       pack();
+      ploam_check_unsure();
       map_facts(latest_facts);
       latest_facts_exact = predictable;
     endfunction
