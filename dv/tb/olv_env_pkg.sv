@@ -655,10 +655,11 @@ package olv_env_pkg;
       if (!rst_n) begin
         if (!in_reset) enter_reset();
 
-        // Under +random_init rst_n may start low with no falling edge, so the outputs keep their
-        // random contents until the first clock edge
-        if (release_cycle >= 0 && (vif.rec_valid === 1'b1 || vif.pready === 1'b1 ||
-                                   vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1)) begin
+        // With rst_n low from power-up the ports are closed from the first rising edge, so what
+        // is sampled at that edge is not checked
+        if ((release_cycle >= 0 || now > 1) && (vif.rec_valid === 1'b1 || vif.pready === 1'b1 ||
+                                                vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1))
+        begin
           error($sformatf(
                 "rec_valid %b, pready %b, qw_ready %b or hint_ready %b high while rst_n is low",
                 vif.rec_valid,

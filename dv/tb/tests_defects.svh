@@ -22,10 +22,16 @@ task automatic defects_ploam(int onu, string label);
             ));
 endtask
 
-// Eight requests for ONUs that open no burst: ONUs made inactive with their requests pending
-// (idle_tconts set) or active ONUs with no T-CONT. Then one request for ONU (frame mod 8) after
-// the map_done of each of 12 frames, each taken and carried by the next map.
-task automatic defects_ploam_jam(string label, bit idle_tconts);
+// How the eight idle ONUs come to open no burst
+typedef enum int {
+  IdleNoTcont,
+  IdleInactive,
+  IdleNeverGranted
+} defects_idle_e;
+
+// Eight requests for ONUs that open no burst, then one request for ONU (frame mod 8) after the
+// map_done of each of 12 frames, each taken and carried by the next map
+task automatic defects_ploam_jam(string label, defects_idle_e idle_kind);
   int onu_of[int];
   int profile_of[int];
   int asked[int];
@@ -42,8 +48,9 @@ task automatic defects_ploam_jam(string label, bit idle_tconts);
     env.tcont_set(served, served, SourceFixed, 2 << 8, 0, 2, 0);
     onu_of[served] = served;
     profile_of[served] = 0;
-    if (idle_tconts) begin
-      env.tcont_set(idle, idle, SourceFixed, 2 << 8, 0, 2, 0);
+    if (idle_kind != IdleNoTcont) begin
+      if (idle_kind == IdleNeverGranted) env.tcont_set(idle, idle, SourceFixed, 0, 0, 0, 0);
+      else env.tcont_set(idle, idle, SourceFixed, 2 << 8, 0, 2, 0);
       onu_of[idle] = idle;
       profile_of[idle] = 0;
     end
@@ -55,7 +62,7 @@ task automatic defects_ploam_jam(string label, bit idle_tconts);
   env.wait_map_done();
   frame = env.current_frame();
   for (int index = 0; index < 8; index++) defects_ploam(defects_idle_onu(index), label);
-  if (idle_tconts) begin
+  if (idle_kind == IdleInactive) begin
     for (int index = 0; index < 8; index++) env.onu_set(defects_idle_onu(index), 0, 0);
     env.commit();
   end
@@ -93,11 +100,16 @@ task automatic defects_ploam_jam(string label, bit idle_tconts);
 endtask
 
 task automatic test_ploam_inactive();
-  defects_ploam_jam("ploam_inactive", 1);
+  defects_ploam_jam("ploam_inactive", IdleInactive);
 endtask
 
 task automatic test_ploam_no_tcont();
-  defects_ploam_jam("ploam_no_tcont", 0);
+  defects_ploam_jam("ploam_no_tcont", IdleNoTcont);
+endtask
+
+// Active ONUs whose only T-CONT is fixed-sourced with a fixed rate and a maximum of 0
+task automatic test_ploam_never_granted();
+  defects_ploam_jam("ploam_never_granted", IdleNeverGranted);
 endtask
 
 // 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
@@ -200,6 +212,7 @@ task automatic run_defect_test(string name, output bit matched);
   case (name)
     "ploam_inactive": test_ploam_inactive();
     "ploam_no_tcont": test_ploam_no_tcont();
+    "ploam_never_granted": test_ploam_never_granted();
     "reset_pack": test_reset_pack();
     default: matched = 0;
   endcase
