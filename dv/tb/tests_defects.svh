@@ -112,6 +112,88 @@ task automatic test_ploam_never_granted();
   defects_ploam_jam("ploam_never_granted", IdleNeverGranted);
 endtask
 
+// A PLOAM_REQ with the answer that the specification gives
+task automatic defects_ploam_expect(int onu, bit refused, string label);
+  bit pslverr;
+  env.reg_write(RegPloamReq, onu, pslverr);
+  env.check(pslverr == refused, $sformatf(
+            "%s: PLOAM_REQ for ONU %0d in frame %0d: PSLVERR %b, expected %b",
+            label,
+            onu,
+            env.current_frame(),
+            pslverr,
+            refused
+            ));
+endtask
+
+// Requests of ONUs with no T-CONT are withdrawn by the pass they are pending for, unless written
+// again after its strobe, and a pass that a strobe abandons in its fixed sweep leaves them to the
+// next pass
+task automatic test_ploam_withdraw_timing();
+  int onu_of[int];
+  int profile_of[int];
+  int frame;
+  olv_map_result map;
+  string label = "ploam_withdraw_timing";
+  env.cfg.strict_map_done = 0;
+  env.start();
+  env.profile_set(0, 10);
+  for (int index = 0; index < 8; index++) begin
+    env.onu_set(defects_served_onu(index), 0, 1);
+    env.onu_set(defects_idle_onu(index), 0, 1);
+    env.tcont_set(index, index, SourceFixed, 2 << 8, 0, 2, 0);
+    onu_of[index] = index;
+    profile_of[index] = 0;
+  end
+  env.commit();
+  env.run_frames(2);
+
+  // Frame n: the table fills with eight requests of ONUs with no T-CONT
+  env.wait_map_done();
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  defects_ploam_expect(defects_served_onu(0), 1, label);
+
+  // Frame n+1: seven are written again just after the strobe, so only the eighth is withdrawn
+  env.run_frames(1);
+  frame = env.current_frame();
+  for (int index = 0; index < 7; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  env.wait_map_done();
+  defects_ploam_expect(defects_served_onu(1), 0, label);
+  defects_ploam_expect(defects_served_onu(2), 1, label);
+
+  // Frame n+2: the seven are withdrawn now
+  env.run_frames(1);
+  env.wait_map_done();
+  defects_ploam_expect(defects_served_onu(2), 0, label);
+  for (int index = 0; index < 6; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  env.run_frames(2);
+  map = review_map(frame + 1);
+  if (review_normal(map, label)) begin
+    review_check_layout(map, onu_of, profile_of);
+    env.check(review_ploam(map, onu_of, defects_served_onu(1)) == 1, $sformatf(
+              "%s: map %0d lacks the PLOAMu of ONU %0d", label, frame + 2, defects_served_onu(1)));
+  end
+  map = review_map(frame + 2);
+  if (review_normal(map, label)) begin
+    env.check(review_ploam(map, onu_of, defects_served_onu(2)) == 1, $sformatf(
+              "%s: map %0d lacks the PLOAMu of ONU %0d", label, frame + 3, defects_served_onu(2)));
+  end
+
+  // The table is empty again. Eight requests, then a strobe that abandons the next pass in its
+  // fixed sweep; the pass after it withdraws them.
+  env.wait_map_done();
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  env.run_frames(1);
+  env.force_strobe(env.cfg.num_tcont / 4);
+  env.run_frames(1);
+  env.wait_map_done();
+  env.check(env.open_map.done_cycle >= 0, $sformatf(
+            "%s: no map_done in the pass after the abandoned one", label));
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_served_onu(index), 0, label);
+  env.run_frames(2);
+  env.check_counters();
+endtask
+
 // 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
 task automatic defects_pack_provision();
   int tconts;
@@ -213,6 +295,7 @@ task automatic run_defect_test(string name, output bit matched);
     "ploam_inactive": test_ploam_inactive();
     "ploam_no_tcont": test_ploam_no_tcont();
     "ploam_never_granted": test_ploam_never_granted();
+    "ploam_withdraw_timing": test_ploam_withdraw_timing();
     "reset_pack": test_reset_pack();
     default: matched = 0;
   endcase
