@@ -554,6 +554,7 @@ module tb;
   logic        collecting;
   logic        collect_fallback;
   logic        abort_due;
+  logic        reset_abort_due;
   logic        lost_due;
   logic        deadline_due;
   logic        fallback_done_due;
@@ -636,6 +637,7 @@ module tb;
       collecting <= 1'b0;
       collect_fallback <= 1'b0;
       abort_due <= 1'b0;
+      reset_abort_due <= 1'b1;
       lost_due <= 1'b0;
       deadline_due <= 1'b0;
       fallback_done_due <= 1'b0;
@@ -842,7 +844,9 @@ module tb;
       if (deadline_due != events_emit.deadline_miss || lost_due != events_emit.map_lost) begin
         fail("deadline or lost event out of step");
       end
-      abort_due <= deadline_hit || lost;
+      // One abort follows every reset, a cycle after the first edge out of it
+      abort_due <= deadline_hit || lost || reset_abort_due;
+      reset_abort_due <= 1'b0;
       deadline_due <= deadline_hit;
       lost_due <= lost;
       if (lost) begin
