@@ -42,7 +42,7 @@ task automatic defects_ploam_jam(string label, defects_idle_e idle_kind);
     int served;
     int idle;
     served = defects_served_onu(index);
-    idle = defects_idle_onu(index);
+    idle   = defects_idle_onu(index);
     env.onu_set(served, 0, 1);
     env.onu_set(idle, 0, 1);
     env.tcont_set(served, served, SourceFixed, 2 << 8, 0, 2, 0);
@@ -75,7 +75,7 @@ task automatic defects_ploam_jam(string label, defects_idle_e idle_kind);
     env.run_frames(1);
     env.wait_map_done();
     frame = env.current_frame();
-    onu = defects_served_onu(frame % 8);
+    onu   = defects_served_onu(frame % 8);
     defects_ploam(onu, label);
     asked[frame] = onu;
   end
@@ -199,7 +199,7 @@ task automatic defects_pack_provision();
   int tconts;
   int onus;
   tconts = env.cfg.num_tcont < 400 ? env.cfg.num_tcont : 400;
-  onus = env.cfg.num_onu < 100 ? env.cfg.num_onu : 100;
+  onus   = env.cfg.num_onu < 100 ? env.cfg.num_onu : 100;
   env.profile_set(0, 10);
   for (int onu = 0; onu < onus; onu++) env.onu_set(onu, 0, 1);
   for (int alloc_id = 0; alloc_id < tconts; alloc_id++) begin
@@ -245,8 +245,9 @@ task automatic test_reset_pack();
               "reset_pack: the pack phase runs until %0d cycles before the strobe",
               env.downstream.next_strobe - env.now
               ));
-    $display("reset_pack: rst_n asserted for %0d cycles in cycle %0d of frame %0d, %0d records taken",
-             cycles, env.now - env.last_strobe_cycle, env.current_frame(), taken);
+    $display(
+        "reset_pack: rst_n asserted for %0d cycles in cycle %0d of frame %0d, %0d records taken",
+        cycles, env.now - env.last_strobe_cycle, env.current_frame(), taken);
     env.vif.rst_n = 1'b0;
     env.wait_cycles(cycles);
     env.vif.rst_n = 1'b1;
@@ -269,7 +270,8 @@ task automatic test_reset_pack();
     env.check(!item.pslverr, $sformatf(
               "reset_pack: PSLVERR on the first access out of reset to 0x%03x", item.addr));
     if (!item.write) begin
-      env.check(!item.rdata[StatusInitDone], "reset_pack: STATUS shows initialization done at once");
+      env.check(!item.rdata[StatusInitDone],
+                "reset_pack: STATUS shows initialization done at once");
     end else begin
       int unsigned value;
       env.read(RegCmdArg1, value);
