@@ -277,7 +277,8 @@ The other three were gaps in the specification, which now settles them.
      - high
      - At the end of each fixed sweep a pending request whose ONU has no eligible T-CONT is
        withdrawn. The table learns this from the fixed sweep's own T-CONT and ONU reads.
-     - ``ploam_inactive``, ``ploam_no_tcont``, ``cfg_basic`` (withdrawal case)
+     - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_withdraw_timing``, ``cfg_basic``
+       (withdrawal case)
    * - A reset of the block alone in the pack phase left the records already taken with the
        framer, which does not see that reset, so after the next map it held 437 records against
        a count of 400, with overlapping StartTimes.

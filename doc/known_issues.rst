@@ -105,5 +105,6 @@ without failing.
    * - A PLOAMu request of an ONU that is eligible but never opens a burst still holds its entry
      - Requests are withdrawn only for ONUs with no eligible T-CONT. An ONU whose only T-CONTs
        can never be granted a word (fixed-sourced with a fixed rate of 0, or a maximum of 0 and
-       a weight of 0) keeps its request, and eight such ONUs still fill the table. Telling these
-       apart would need a rule on rates, sources and weights that the table cannot see.
+       a weight of 0) keeps its request, and eight such ONUs still fill the table
+       (``ploam_never_granted``, marked ``known:``). Telling these apart would need a rule on
+       rates, sources and weights that the table cannot see.
