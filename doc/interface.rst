@@ -866,20 +866,31 @@ PLOAMu requests
 
 A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
 request for an ONU that already has one is merged with it. A write whose access phase falls in a
-strobe's cycle is judged against the table as it was before that strobe retired any entry. A request is pending for a pass when
-it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
+strobe's cycle is judged against the table as it was before that strobe retired any entry. A
+request is pending for a pass when it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
 the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
 removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
 the fixed sweep; otherwise it stays pending for the next pass.
 
-A burst can only be opened by an eligible T-CONT, so a request whose ONU has none is withdrawn
-rather than left to hold its entry. When the fixed sweep of a pass has run to its end, every
-request pending for that pass is removed if its ONU has no eligible T-CONT in the pass, that is,
-the ONU is not active in the live table or none of the live T-CONTs on it is valid, as the tables
-stand after the pass's commit phase. A fixed sweep that a strobe abandons removes nothing. A
-request written after the pass's strobe is not removed in that pass, also when it was merged with
-a pending one; it is pending for the next pass and judged there. The removal is not counted,
-because the driver can tell it from its own tables.
+Under the allocation rules a T-CONT can open a burst only when it is eligible and one of these
+holds:
+
+* it is report-sourced, since the fixed sweep polls it once its poll age reaches the poll
+  interval;
+* its fixed rate is above 0 (the maximum does not cap a fixed grant, and TCONT_SET refuses a
+  maximum below the fixed rate rounded up);
+* it is monitor-sourced and its maximum is above 0, since it is then probed;
+* in the co build, it is hint-enabled, its maximum is above 0, and its assured rate or its weight
+  is above 0, since a hint can then give it demand for an assured or surplus grant.
+
+Any other T-CONT is never allocated, so a request whose ONU has no T-CONT that can open a burst is
+withdrawn rather than left to hold its entry. When the fixed sweep of a pass has run to its end,
+every request pending for that pass is removed if its ONU has no T-CONT that can open a burst in
+the pass, as the tables stand after the pass's commit phase. An ONU that is not active in the live
+table has none. A fixed sweep that a strobe abandons removes nothing. A request written after the
+pass's strobe is not removed in that pass, also when it was merged with a pending one; it is
+pending for the next pass and judged there. The removal is not counted, because the driver can
+tell it from its own tables.
 
 The removal takes effect before the pass's ``map_done``, normal or fallback, so a PLOAM_REQ write
 after that ``map_done`` is judged against the table without the removed requests. Whether a write
@@ -888,7 +899,8 @@ a pass that ends without ``map_done``, where the removal may not happen at all. 
 pass did not remove is judged again in the next pass it is pending for. For example, with ONU 100
 active and its only T-CONT valid, a request for it written in frame n, then ONU_SET of ONU 100
 inactive and COMMIT in the same frame, is pending for pass n+1, whose commit phase makes ONU 100
-inactive, and it is gone by the ``map_done`` of that pass.
+inactive, and it is gone by the ``map_done`` of that pass. The same holds when ONU 100 stays active
+and its only T-CONT is fixed-sourced with a fixed rate of 0 and no hint enable.
 
 Packing
 -------
