@@ -5,7 +5,8 @@
 // by it. Every strobe first retires the requests charged in the map that just ended, by that
 // map's outcome, and then arms all entries, which makes them pending for the sweep. While the
 // fixed sweep runs we watch its T-CONT and ONU reads, and when it ends we withdraw every armed
-// request whose ONU showed no eligible T-CONT, since such an ONU can never open its burst.
+// request whose ONU showed no eligible T-CONT that can open a burst, since no pass will ever
+// charge it.
 
 module olv_cfg_ploam
   import olv_pkg::*;
@@ -26,12 +27,13 @@ module olv_cfg_ploam
     output logic            req_ok,
 
     // Reads of the fixed sweep
-    input logic            tc_rvalid,
-    input logic            tc_live_valid,
-    input logic [OnuW-1:0] tc_live_onu,
-    input logic [OnuW-1:0] onu_addr,
-    input logic            onu_rvalid,
-    input logic            onu_live_active,
+    input logic                tc_rvalid,
+    // verilator lint_off UNUSEDSIGNAL
+    input tc_conf_t            tc_live,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     [OnuW-1:0] onu_addr,
+    input logic                onu_rvalid,
+    input logic                onu_live_active,
 
     // Sweep
     input  logic [OnuW-1:0] sw_onu,
@@ -46,6 +48,7 @@ module olv_cfg_ploam
 );
 
   localparam int unsigned Depth = Config.ploam_depth;
+  localparam bit HasHints = (Config.build == BuildCo);
 
   typedef struct packed {
     logic            valid;
@@ -54,7 +57,7 @@ module olv_cfg_ploam
     logic            charged;
     logic            charged_fixed;
     logic            renewed;
-    logic            has_tcont;
+    logic            has_opener;
     logic            active;
   } entry_t;
 
@@ -113,6 +116,19 @@ module olv_cfg_ploam
 
   assign scan = (phase == PhFixed);
 
+  // T-CONT that can open a burst
+  //
+  // Any other T-CONT is never allocated: it is not polled, has no fixed credit, is never probed,
+  // and has no demand for an assured or surplus grant, which in the co build a hint could give it.
+  // The maximum is left out of the fixed case because commands keep it at or above the fixed rate.
+  logic tc_opener;
+  logic tc_hinted;
+
+  assign tc_hinted = HasHints && tc_live.hint_en &&
+      ((tc_live.assured_rate != '0) || (tc_live.weight != '0));
+  assign tc_opener = tc_live.valid && ((tc_live.src == SrcReport) || (tc_live.fixed_rate != '0) ||
+      ((tc_live.max_words != '0) && ((tc_live.src == SrcMonitor) || tc_hinted)));
+
   // A fixed sweep that ran to its end leaves for the assured sweep, or ends the pass at a deadline
   assign fixed_end = scan_q && (phase == PhAssured || phase == PhDone);
 
@@ -130,15 +146,14 @@ module olv_cfg_ploam
   end
 
   for (genvar index = 0; index < Depth; index++) begin : g_seen
-    assign tc_seen[index] = scan && tc_rvalid && tc_live_valid &&
-        (table_q[index].onu == tc_live_onu);
+    assign tc_seen[index] = scan && tc_rvalid && tc_opener && (table_q[index].onu == tc_live.onu);
     assign onu_seen[index] = scan && onu_rvalid && onu_live_active &&
         (table_q[index].onu == onu_addr_q[ReadLatency-1]);
 
     // A request taken in this cycle counts as written after the strobe, as a renewed one does
     assign withdraw[index] = fixed_end && table_q[index].valid && table_q[index].armed &&
         !table_q[index].charged && !table_q[index].renewed && !take_hit[index] &&
-        !(table_q[index].has_tcont && table_q[index].active);
+        !(table_q[index].has_opener && table_q[index].active);
   end
 
   // Retire decision at the strobe
@@ -180,7 +195,7 @@ module olv_cfg_ploam
             table_q[index].charged       <= 1'b0;
             table_q[index].charged_fixed <= 1'b0;
             table_q[index].renewed       <= take_hit[index];
-            table_q[index].has_tcont     <= 1'b0;
+            table_q[index].has_opener    <= 1'b0;
             table_q[index].active        <= 1'b0;
           end
 
@@ -200,7 +215,7 @@ module olv_cfg_ploam
             table_q[index].renewed <= 1'b1;
           end
           if (tc_seen[index]) begin
-            table_q[index].has_tcont <= 1'b1;
+            table_q[index].has_opener <= 1'b1;
           end
           if (onu_seen[index]) begin
             table_q[index].active <= 1'b1;
@@ -215,7 +230,7 @@ module olv_cfg_ploam
               charged: 1'b0,
               charged_fixed: 1'b0,
               renewed: 1'b0,
-              has_tcont: 1'b0,
+              has_opener: 1'b0,
               active: 1'b0
           };
         end
@@ -261,12 +276,12 @@ module olv_cfg_ploam
   olv_cfg_ploam_charged_armed_a :
   assert property (@(posedge clk) disable iff (!rst_n) charged_unarmed == '0);
 
-  // The sweep charges only an ONU that an eligible T-CONT opened, which its reads must have shown
+  // Every charge of the fixed sweep is a fixed grant or a poll, so its reads showed an opener
   logic [Depth-1:0] charged_unseen;
 
   for (genvar index = 0; index < Depth; index++) begin : g_charged_unseen
     assign charged_unseen[index] = table_q[index].valid && table_q[index].charged &&
-        !(table_q[index].has_tcont && table_q[index].active);
+        !(table_q[index].has_opener && table_q[index].active);
   end
 
   olv_cfg_ploam_charged_seen_a :

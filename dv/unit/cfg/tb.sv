@@ -735,16 +735,25 @@ module tb;
     end
   endfunction
 
+  // T-CONT that can open a burst, by the kinds the PLOAMu rules list
+  function automatic bit m_opener(input tc_conf_t conf);
+    bit hinted;
+    hinted = (Cfg.build == BuildCo) && conf.hint_en && (conf.assured_rate != 0 || conf.weight != 0);
+    return conf.valid && (conf.src == SrcReport || conf.fixed_rate != 0 ||
+                          (conf.max_words != 0 && (conf.src == SrcMonitor || hinted)));
+  endfunction
+
   function automatic bit m_eligible(input int unsigned onu);
     bit found;
     found = 0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
-      found |= m_live[slot].valid && (m_live[slot].onu == OnuW'(onu));
+      found |= m_opener(m_live[slot]) && (m_live[slot].onu == OnuW'(onu));
     end
     return found && m_onu_live[onu].active;
   endfunction
 
-  // End of a fixed sweep: pending requests of ONUs with no eligible T-CONT are withdrawn
+  // End of a fixed sweep: pending requests of ONUs with no T-CONT that can open a burst are
+  // withdrawn
   function automatic void m_fixed_end();
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
       if (m_ploam[onu].present && m_ploam[onu].armed && !m_ploam[onu].charged &&
@@ -1603,12 +1612,12 @@ module tb;
     return {15'b0, active, 6'b0, 2'b0, 8'(onu)};
   endfunction
 
-  // Every ONU active with one live T-CONT, so that its requests are kept
+  // Every ONU active with one live report-sourced T-CONT, so that its requests are kept
   task automatic provision_onus();
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
       int unsigned alloc;
       alloc = m_shadow[onu].valid ? m_shadow[onu].alloc_id : onu;
-      cmd(OpTcontSet, tcont_arg0(alloc, onu, 0, 0), 32'h0, 32'h0, limit_arg(5, 0));
+      cmd(OpTcontSet, tcont_arg0(alloc, onu, 1, 0), 32'h0, 32'h0, limit_arg(5, 0));
       cmd(OpOnuSet, onu_arg0(onu, 1'b1));
     end
     cmd(OpCommit);
@@ -1743,6 +1752,87 @@ module tb;
     random_outcome = 1;
   endtask
 
+  // Requests of active ONUs whose T-CONTs can never be allocated are withdrawn too
+  task automatic test_ploam_opener();
+    random_outcome = 0;
+    next_outcome   = MapNone;
+    apply_reset(2);
+    check_all("reset before the opener case", 1'b0);
+
+    // One kind per ONU: ONUs 0 to 3 and 7 can open a burst, ONUs 4 to 6 cannot
+    cmd(OpTcontSet, tcont_arg0(0, 0, 1, 0), 32'h0, 32'h0, limit_arg(0, 0));
+    cmd(OpTcontSet, tcont_arg0(1, 1, 0, 0), 32'h1, 32'h0, limit_arg(1, 0));
+    cmd(OpTcontSet, tcont_arg0(9, 1, 0, 1), 32'h0, 32'h0, limit_arg(0, 7));
+    cmd(OpTcontSet, tcont_arg0(2, 2, 2, 0), 32'h0, 32'h0, limit_arg(1, 0));
+    cmd(OpTcontSet, tcont_arg0(3, 3, 0, 1), 32'h0, 32'h0, limit_arg(1, 1));
+    cmd(OpTcontSet, tcont_arg0(4, 4, 0, 1), 32'h0, 32'h100, limit_arg(0, 255));
+    cmd(OpTcontSet, tcont_arg0(12, 4, 2, 0), 32'h0, 32'h800, limit_arg(0, 9));
+    cmd(OpTcontSet, tcont_arg0(5, 5, 0, 0), 32'h0, 32'h800, limit_arg(20, 9));
+    cmd(OpTcontSet, tcont_arg0(6, 6, 0, 1), 32'h0, 32'h0, limit_arg(20, 0));
+    cmd(OpTcontSet, tcont_arg0(7, 7, 0, 1), 32'h0, 32'h1, limit_arg(20, 0));
+    for (int unsigned onu = 0; onu < NumOnu; onu++) cmd(OpOnuSet, onu_arg0(onu, 1'b1));
+    cmd(OpCommit);
+    wait_frames(2);
+    check_all("opener case provisioned", 1'b0);
+    for (int unsigned onu = 0; onu < NumOnu; onu++) begin
+      if (m_eligible(onu) != (onu inside {0, 1, 2, 3, 7})) begin
+        fail($sformatf("opener case: model takes ONU %0d as opener %0d", onu, m_eligible(onu)));
+      end
+    end
+
+    // First pass: the hinted ONU 3 keeps its request, ONUs 4 to 6 lose theirs
+    wait_strobe();
+    align(WindowEnd - 40);
+    ploam_request(3);
+    ploam_request(4);
+    ploam_request(5);
+    ploam_request(6);
+    ploam_request(7);
+    if (m_ploam[7].present) fail("opener case: the table was not full");
+    wait_strobe();
+    while (phase != PhDone) tick();
+    tick(3);
+    check_ploam("opener case, first pass");
+    if (!m_ploam[3].present || m_ploam[4].present || m_ploam[5].present || m_ploam[6].present) begin
+      fail("opener case: first pass kept or dropped the wrong requests");
+    end
+
+    // Second pass: a table full of openers stays full
+    align(WindowEnd - 40);
+    ploam_request(7);
+    ploam_request(0);
+    ploam_request(1);
+    ploam_request(2);
+    if (m_ploam[2].present) fail("opener case: the table was not full again");
+    wait_strobe();
+    while (phase != PhDone) tick();
+    tick(3);
+    check_ploam("opener case, second pass");
+    if (!m_ploam[3].present || !m_ploam[7].present || !m_ploam[0].present || !m_ploam[1].present)
+    begin
+      fail("opener case: second pass dropped a request of an opener");
+    end
+    ploam_charge(0, 1);
+    ploam_charge(1, 0);
+    next_outcome = MapNormal;
+
+    // Third pass: ONU 2 takes a freed entry, and ONU 3 with weight 0 can no longer open
+    wait_strobe();
+    next_outcome = MapNone;
+    align(WindowEnd - 40);
+    ploam_request(2);
+    cmd(OpTcontSet, tcont_arg0(3, 3, 0, 1), 32'h0, 32'h0, limit_arg(1, 0));
+    cmd(OpCommit);
+    wait_strobe();
+    while (phase != PhDone) tick();
+    tick(3);
+    check_ploam("opener case, third pass");
+    if (!m_ploam[2].present || m_ploam[3].present || !m_ploam[7].present || m_ploam[0].present) begin
+      fail("opener case: third pass kept or dropped the wrong requests");
+    end
+    random_outcome = 1;
+  endtask
+
   task automatic test_reset_mid_command();
     // Reset with commands running and a commit sweep in progress
     align(50);
@@ -1842,6 +1932,7 @@ module tb;
     test_strobe_in_commit();
     test_ploam();
     test_ploam_withdraw();
+    test_ploam_opener();
     test_reset_mid_command();
     test_events();
     random_outcome = 1;
