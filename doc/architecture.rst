@@ -344,13 +344,16 @@ from the activation manager's port does.
 
 The PLOAMu table holds a few ONU requests in flip-flops. Requests are armed at a strobe, charged
 by the sweep engine when an ONU's burst opens and removed at the next strobe once a map that
-carried them was sent. An ONU with no eligible T-CONT never opens a burst, so its request would
-hold an entry for good. To catch that, the table watches the fixed sweep's reads on the shared
-SRAM read buses and notes for each entry whether a live valid T-CONT of its ONU and the ONU's live
-active bit went by. When the fixed sweep ends, an armed request that saw neither or only one is
-withdrawn, unless it was written again after the strobe. The sweep's ONU reads carry no tag, so
-the table delays the read address by the read latency to pair it with the data. This costs two
-comparators per entry and no SRAM cycle.
+carried them was sent. An ONU whose T-CONTs can never open a burst would hold an entry for good.
+To catch that, the table watches the fixed sweep's reads on the shared SRAM read buses and notes
+for each entry whether a live T-CONT of its ONU that can open a burst and the ONU's live active
+bit went by. A T-CONT can open a burst when it is valid and report-sourced, has a fixed rate, is
+monitor-sourced with a maximum, or in the co build is hint-enabled with a maximum and an assured
+rate or weight. This is one small decode of the live entry, shared by all table entries. When the
+fixed sweep ends, an armed request that saw neither or only one is withdrawn, unless it was
+written again after the strobe. The sweep's ONU reads carry no tag, so the table delays the read
+address by the read latency to pair it with the data. This costs two comparators per entry and no
+SRAM cycle.
 
 Deviations from the original plan
 ---------------------------------
