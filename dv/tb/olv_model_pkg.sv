@@ -726,17 +726,28 @@ package olv_model_pkg;
       return answer != PloamTaken;
     endfunction
 
-    // After the fixed sweep every pending request whose ONU has no eligible
-    // T-CONT is removed. Every entry in the table now is pending for the
-    // pass, because the pass runs at its strobe.
+    // Whether an eligible slot can ever be allocated: by a poll, a fixed
+    // grant, a probe, or in co by a hint that gives it demand
+    function bit can_open_burst(int slot);
+      model_tcont_conf_t conf = live_tcont[slot];
+      if (!eligible(slot)) return 0;
+      if (conf.source == SourceReport || conf.fixed_rate > 0) return 1;
+      if (conf.max_words == 0) return 0;
+      if (conf.source == SourceMonitor) return 1;
+      return co && conf.hint_enable && (conf.assured_rate > 0 || conf.weight > 0);
+    endfunction
+
+    // After the fixed sweep every pending request whose ONU has no T-CONT
+    // that can open a burst is removed. Every entry in the table now is
+    // pending for the pass, because the pass runs at its strobe.
     function void ploam_withdraw();
-      bit has_eligible[];
-      has_eligible = new[num_onu];
+      bit can_open[];
+      can_open = new[num_onu];
       for (int slot = 0; slot < num_tcont; slot++) begin
-        if (eligible(slot)) has_eligible[live_tcont[slot].onu] = 1;
+        if (can_open_burst(slot)) can_open[live_tcont[slot].onu] = 1;
       end
       foreach (ploam_table[index]) begin
-        if (!has_eligible[ploam_table[index].onu]) begin
+        if (!can_open[ploam_table[index].onu]) begin
           ploam_table[index].doomed = 1;
           ploam_table[index].unsure = 0;
         end
