@@ -194,6 +194,50 @@ task automatic test_ploam_withdraw_timing();
   env.check_counters();
 endtask
 
+// Each idle ONU has one T-CONT of another kind. After the map_done of the pass that judged their
+// requests, only those of ONUs whose T-CONT can open a burst are left, so of eight requests for
+// the served ONUs the first 8 - kept are taken and the rest refused.
+task automatic test_ploam_can_open();
+  int kept = 0;
+  string label = "ploam_can_open";
+  env.start();
+  env.profile_set(0, 10);
+  for (int index = 0; index < 8; index++) begin
+    int served;
+    int idle;
+    served = defects_served_onu(index);
+    idle   = defects_idle_onu(index);
+    env.onu_set(served, 0, 1);
+    env.onu_set(idle, 0, 1);
+    env.tcont_set(served, served, SourceFixed, 2 << 8, 0, 2, 0);
+  end
+
+  // Never allocated
+  env.tcont_set(defects_idle_onu(0), defects_idle_onu(0), SourceFixed, 0, 0, 0, 0);
+  env.tcont_set(defects_idle_onu(1), defects_idle_onu(1), SourceFixed, 0, 5 << 8, 100, 4);
+  env.tcont_set(defects_idle_onu(2), defects_idle_onu(2), SourceMonitor, 0, 5 << 8, 0, 4);
+  env.tcont_set(defects_idle_onu(3), defects_idle_onu(3), SourceFixed, 0, 0, 100, 0, 1);
+
+  // Can open a burst: a hint in co, a poll, a probe, a fixed word every 256 frames
+  env.tcont_set(defects_idle_onu(4), defects_idle_onu(4), SourceFixed, 0, 0, 100, 3, 1);
+  env.tcont_set(defects_idle_onu(5), defects_idle_onu(5), SourceReport, 0, 0, 0, 0);
+  env.tcont_set(defects_idle_onu(6), defects_idle_onu(6), SourceMonitor, 0, 0, 50, 0);
+  env.tcont_set(defects_idle_onu(7), defects_idle_onu(7), SourceFixed, 1, 0, 1, 0);
+  kept = env.cfg.co ? 4 : 3;
+  env.commit();
+  env.run_frames(2);
+
+  env.wait_map_done();
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  env.run_frames(1);
+  env.wait_map_done();
+  for (int index = 0; index < 8; index++) begin
+    defects_ploam_expect(defects_served_onu(index), index >= 8 - kept, label);
+  end
+  env.run_frames(3);
+  env.check_counters();
+endtask
+
 // 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
 task automatic defects_pack_provision();
   int tconts;
@@ -298,6 +342,7 @@ task automatic run_defect_test(string name, output bit matched);
     "ploam_no_tcont": test_ploam_no_tcont();
     "ploam_never_granted": test_ploam_never_granted();
     "ploam_withdraw_timing": test_ploam_withdraw_timing();
+    "ploam_can_open": test_ploam_can_open();
     "reset_pack": test_reset_pack();
     default: matched = 0;
   endcase
