@@ -943,10 +943,11 @@ module tb;
     onu_set(model, 29, 0, 0, 1);
     tcont_set(model, 29, 1, 0, SourceFixed, 0, rate(5), 0, 5, 0);
 
-    // ONUs 1 to 7 keep their requests: each is active with a T-CONT that never takes a word
+    // ONUs 1 to 7 keep their requests: each is active with a T-CONT whose fixed rate of 1/256
+    // word can open a burst but gives its first word only after 256 frames
     for (int onu = 1; onu < 8; onu++) begin
       onu_set(model, 29, onu, 0, 1);
-      tcont_set(model, 29, 8 + onu, onu, SourceFixed, 0, 0, 0, 0, 0);
+      tcont_set(model, 29, 8 + onu, onu, SourceFixed, 0, 1, 0, 1, 0);
     end
     push(model, 29, OpCommit);
     model.strobe(30, OutcomeNone);
