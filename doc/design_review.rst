@@ -271,14 +271,18 @@ The other three were gaps in the specification, which now settles them.
      - A later round sets extras aside only for T-CONTs whose deficit alone passes the minimum
        grant; a burst that a held T-CONT opens is paid from the room, with a cut if it runs out.
      - ``surplus_record 2``, ``surplus_bursts``
-   * - ONUs made inactive, or active with no T-CONT, kept their PLOAMu requests for ever, since
-       only a charge in a map that went out retired one. Eight such requests filled the table and
-       every later PLOAM_REQ completed with PSLVERR until a reset.
+   * - ONUs made inactive, active with no T-CONT, or active with only T-CONTs that are never
+       allocated kept their PLOAMu requests for ever, since only a charge in a map that went out
+       retired one. Eight such requests filled the table and every later PLOAM_REQ completed with
+       PSLVERR until a reset.
      - high
-     - At the end of each fixed sweep a pending request whose ONU has no eligible T-CONT is
-       withdrawn. The table learns this from the fixed sweep's own T-CONT and ONU reads.
-     - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_withdraw_timing``, ``cfg_basic``
-       (withdrawal case)
+     - At the end of each fixed sweep a pending request whose ONU has no T-CONT that can open a
+       burst is withdrawn. Such a T-CONT is eligible and report-sourced, has a fixed rate above 0,
+       is monitor-sourced with a maximum above 0, or in the co build is hint-enabled with a
+       maximum above 0 and an assured rate or weight above 0. The table learns this from the
+       fixed sweep's own T-CONT and ONU reads.
+     - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_never_granted``, ``ploam_can_open``,
+       ``ploam_withdraw_timing``, ``cfg_basic`` (withdrawal and opener cases)
    * - A reset of the block alone in the pack phase left the records already taken with the
        framer, which does not see that reset, so after the next map it held 437 records against
        a count of 400, with overlapping StartTimes.

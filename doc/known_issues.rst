@@ -102,9 +102,3 @@ without failing.
        choosing the quantum
      - It checks the pipeline and the pairing of product and slot, not the rule itself, which
        the sweep unit test and the model check at the ports.
-   * - A PLOAMu request of an ONU that is eligible but never opens a burst still holds its entry
-     - Requests are withdrawn only for ONUs with no eligible T-CONT. An ONU whose only T-CONTs
-       can never be granted a word (fixed-sourced with a fixed rate of 0, or a maximum of 0 and
-       a weight of 0) keeps its request, and eight such ONUs still fill the table
-       (``ploam_never_granted``, marked ``known:``). Telling these apart would need a rule on
-       rates, sources and weights that the table cannot see.
