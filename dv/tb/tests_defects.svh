@@ -238,6 +238,57 @@ task automatic test_ploam_can_open();
   env.check_counters();
 endtask
 
+// The cases where the specification leaves the withdrawal open: a write after the fixed sweep and
+// before map_done, and a pass that a strobe abandons in its pack, after which the ONU of a
+// request it may have withdrawn gets a T-CONT. The model takes either answer there and follows
+// the block, and every later answer and map is checked.
+task automatic test_ploam_open_window();
+  int frame;
+  string label = "ploam_open_window";
+  env.cfg.strict_map_done = 0;
+  env.start();
+  env.profile_set(0, 10);
+  for (int index = 0; index < 8; index++) begin
+    env.onu_set(defects_served_onu(index), 0, 1);
+    env.onu_set(defects_idle_onu(index), 0, 1);
+    env.tcont_set(index, index, SourceFixed, 2 << 8, 0, 2, 0);
+  end
+  env.commit();
+  env.run_frames(2);
+
+  // A write in the pack of the pass that withdraws the eight
+  env.wait_map_done();
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+  env.cfg.ready_percent = 5;
+  env.run_frames(1);
+  while (env.open_map.first_record_cycle < 0) @(negedge env.vif.clk);
+  env.ploam(defects_served_onu(0));
+  env.cfg.ready_percent = 100;
+  env.wait_map_done();
+  for (int index = 0; index < 7; index++) defects_ploam_expect(defects_idle_onu(index), 0, label);
+
+  // The next pass is abandoned in its pack, and a T-CONT for the first idle ONU goes live after
+  env.cfg.ready_percent = 0;
+  env.run_frames(1);
+  frame = env.current_frame();
+  env.tcont_set(defects_idle_onu(0), defects_idle_onu(0), SourceFixed, 2 << 8, 0, 2, 0);
+  env.commit();
+  while (env.open_map.first_offer_cycle < 0) @(negedge env.vif.clk);
+  env.check(env.current_frame() == frame, $sformatf(
+            "%s: the pack did not start in frame %0d", label, frame));
+  env.force_strobe(4);
+  env.run_frames(1);
+  env.cfg.ready_percent = 100;
+  env.wait_map_done();
+  env.run_frames(1);
+  env.wait_map_done();
+
+  // Every request of the idle ONUs is gone or sent by now
+  for (int index = 0; index < 8; index++) defects_ploam_expect(defects_served_onu(index), 0, label);
+  env.run_frames(2);
+  env.check_counters();
+endtask
+
 // 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
 task automatic defects_pack_provision();
   int tconts;
@@ -343,6 +394,7 @@ task automatic run_defect_test(string name, output bit matched);
     "ploam_never_granted": test_ploam_never_granted();
     "ploam_withdraw_timing": test_ploam_withdraw_timing();
     "ploam_can_open": test_ploam_can_open();
+    "ploam_open_window": test_ploam_open_window();
     "reset_pack": test_reset_pack();
     default: matched = 0;
   endcase
