@@ -864,13 +864,14 @@ sweep gave it (fixed words or a poll); the fixed-sweep parts of an ONU form the 
 PLOAMu requests
 ~~~~~~~~~~~~~~~
 
-A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
-request for an ONU that already has one is merged with it. A write whose access phase falls in a
-strobe's cycle is judged against the table as it was before that strobe retired any entry. A
-request is pending for a pass when it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
-the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
-removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
-the fixed sweep; otherwise it stays pending for the next pass.
+A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A request
+for an ONU that already has one is merged with it. A write whose access phase falls in a strobe's
+cycle is judged against the table as it was before that strobe retired any entry, and counts as
+written after that strobe. A request is pending for a pass when it was written before the pass's
+strobe. When a pending request's ONU opens its burst in a pass, the 12 PLOAMu words are charged and
+the burst's first record carries PLOAMu. The request is removed at the next strobe if that map's
+outcome was normal, or fallback with the burst opened in the fixed sweep; otherwise it stays
+pending for the next pass.
 
 Under the allocation rules a T-CONT can open a burst only when it is eligible and one of these
 holds:
