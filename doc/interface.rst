@@ -312,7 +312,9 @@ not reach stay stored and are consumed two passes later, where they count in DRO
 such a pass are bound by the invariants only.
 
 Records of one map are never interleaved with those of another. After ``map_abort`` the framer
-discards every record received since the last ``map_done``.
+discards every record received since the last ``map_done``. Besides the two aborts above,
+``map_abort`` comes once after every reset (see `Reset and initialization`_), so the framer never
+holds records of two maps at a ``map_done``.
 
 Configuration
 -------------
@@ -883,16 +885,45 @@ sweep gave it (fixed words or a poll); the fixed-sweep parts of an ONU form the 
 PLOAMu requests
 ~~~~~~~~~~~~~~~
 
-A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A
-request for an ONU that already has one is merged with it. A write whose access phase falls in a
-strobe's cycle is judged against the table as it was before that strobe retired any entry. A
-request written in the cycle of a strobe that retires its ONU's charged entry stays as a new
-pending request. A request is pending for a pass when
-it was written before the pass's strobe. When a pending request's ONU opens its burst in a pass,
-the 12 PLOAMu words are charged and the burst's first record carries PLOAMu. The request is
-removed at the next strobe if that map's outcome was normal, or fallback with the burst opened in
-the fixed sweep; otherwise it stays pending for the next pass. A request whose ONU opens no burst
-stays pending.
+A write of PLOAM_REQ records a request for the ONU in a table of ``ploam_depth`` entries. A request
+for an ONU that already has one is merged with it. A write whose access phase falls in a strobe's
+cycle is judged against the table as it was before that strobe retired any entry, and counts as
+written after that strobe. A request written in the cycle of a strobe that retires its ONU's
+charged entry stays as a new pending request. A request is pending for a pass when it was written before the pass's
+strobe. When a pending request's ONU opens its burst in a pass, the 12 PLOAMu words are charged and
+the burst's first record carries PLOAMu. The request is removed at the next strobe if that map's
+outcome was normal, or fallback with the burst opened in the fixed sweep; otherwise it stays
+pending for the next pass.
+
+Under the allocation rules a T-CONT can open a burst only when it is eligible and one of these
+holds:
+
+* it is report-sourced, since the fixed sweep polls it once its poll age reaches the poll
+  interval;
+* its fixed rate is above 0 (the maximum does not cap a fixed grant, and TCONT_SET refuses a
+  maximum below the fixed rate rounded up);
+* it is monitor-sourced and its maximum is above 0, since it is then probed;
+* in the co build, it is hint-enabled, its maximum is above 0, and its assured rate or its weight
+  is above 0, since a hint can then give it demand for an assured or surplus grant.
+
+Any other T-CONT is never allocated, so a request whose ONU has no T-CONT that can open a burst is
+withdrawn rather than left to hold its entry. When the fixed sweep of a pass has run to its end,
+every request pending for that pass is removed if its ONU has no T-CONT that can open a burst in
+the pass, as the tables stand after the pass's commit phase. An ONU that is not active in the live
+table has none. A fixed sweep that a strobe abandons removes nothing. A request written after the
+pass's strobe is not removed in that pass, also when it was merged with a pending one; it is
+pending for the next pass and judged there. The removal is not counted, because the driver can
+tell it from its own tables.
+
+The removal takes effect before the pass's ``map_done``, normal or fallback, so a PLOAM_REQ write
+after that ``map_done`` is judged against the table without the removed requests. Whether a write
+between the strobe and that ``map_done`` finds them removed is not specified, and neither is it in
+a pass that ends without ``map_done``, where the removal may not happen at all. A request that a
+pass did not remove is judged again in the next pass it is pending for. For example, with ONU 100
+active and its only T-CONT valid, a request for it written in frame n, then ONU_SET of ONU 100
+inactive and COMMIT in the same frame, is pending for pass n+1, whose commit phase makes ONU 100
+inactive, and it is gone by the ``map_done`` of that pass. The same holds when ONU 100 stays active
+and its only T-CONT is fixed-sourced with a fixed rate of 0 and no hint enable.
 
 Packing
 -------
@@ -967,14 +998,25 @@ Reset and initialization
 
 ``rst_n`` resets the whole block, which has one clock domain; it is synchronized inside, so the
 block leaves reset two cycles after ``rst_n`` rises. Reset returns every register to its default,
-abandons any map in progress without ``map_abort``, clears the quiet-window and PLOAMu tables and
-starts the initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to
-its reset state. While reset is asserted ``pready`` is low. During the initialization sweep APB
-accesses complete normally and commands queue, records are ignored and strobes produce no map.
-``qw_ready`` and ``hint_ready`` stay low until the first strobe after initialization, because the
-frame that a request belongs to is known only from then on. ``qw_ready`` rises in the cycle after
-that strobe and stays high. STATUS bit 0 is set when the sweep ends. The first strobe
-after that loads the frame number and starts a pass, whose previous map outcome is none.
+abandons any map in progress, clears the quiet-window and PLOAMu tables and starts the
+initialization sweep, which writes every T-CONT slot (N cycles) and every ONU slot to its reset
+state. From the moment ``rst_n`` falls until the block has left reset no port takes a transfer:
+``pready``, ``rec_valid``, ``qw_ready`` and ``hint_ready`` are low, and ``st_valid`` and
+``fs_strobe`` are ignored. When ``rst_n`` is low from power-up, this holds from the first rising
+edge of ``clk``.
+
+The framer does not see the block's reset and may hold records of the map that the reset cut, so
+the block asserts ``map_abort`` once as it leaves reset. Counting the rising edges of ``clk`` from
+the first one at which ``rst_n`` is high (edge 1), the block leaves reset at edge 2 and
+``map_abort`` is high for the one cycle from edge 3 to edge 4, so it is sampled high at edge 4
+only. It comes after every reset, whether or not records were sent, and counts in no counter. A
+reset that starts again before that edge gives one ``map_abort``, after its own release. During
+the initialization sweep APB accesses complete normally and commands queue, records are ignored
+and strobes produce no map. ``qw_ready`` and ``hint_ready`` stay low until the first strobe after
+initialization, because the frame that a request belongs to is known only from then on.
+``qw_ready`` rises in the cycle after that strobe and stays high. STATUS bit 0 is set when the
+sweep ends. The first strobe after that loads the frame number and starts a pass, whose previous
+map outcome is none.
 
 Invariants
 ----------

@@ -54,6 +54,9 @@ package olv_env_pkg;
   import olv_regs_pkg::*;
   import olv_model_pkg::olv_model;
   import olv_model_pkg::model_rec_t;
+  import olv_model_pkg::model_ploam_answer_e;
+  import olv_model_pkg::PloamTaken;
+  import olv_model_pkg::PloamEither;
   import olv_scoreboard_pkg::compare;
   import olv_scoreboard_pkg::check_invariants;
 
@@ -342,6 +345,11 @@ package olv_env_pkg;
     longint next_strobe;
     model_rec_t collected[$];
 
+    // What the framer holds by its own rule, which does not see the block's reset
+    model_rec_t held[$];
+    int maps_taken = 0;
+    longint ready_cycle = -1;
+
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
       this.vif = vif;
       this.cfg = cfg;
@@ -360,7 +368,7 @@ package olv_env_pkg;
       end else begin
         vif.fs_strobe <= 1'b0;
       end
-      ready = ($urandom_range(99, 0) < cfg.ready_percent);
+      ready = ($urandom_range(99, 0) < cfg.ready_percent) || (now + 1 == ready_cycle);
       vif.rec_ready <= ready;
     endfunction
 
@@ -472,6 +480,7 @@ package olv_env_pkg;
     bit expected_predictable;
     longint abort_due = -1;
     longint abort_optional = -1;
+    longint reset_abort_due = -1;
     bit deadline_aborted = 0;
 
     // Shadow of what the testbench has configured
@@ -504,6 +513,7 @@ package olv_env_pkg;
     longint quiet_port_done = 0;
     bit hold_inputs = 0;
     bit verbose = 0;
+    int ploam_open_answers = 0;
 
 
     function new(virtual olv_dba_if vif, olv_test_cfg cfg);
@@ -549,8 +559,13 @@ package olv_env_pkg;
               upstream.late_records
               ));
       end
-      $display("maps checked %0d, compared with the model %0d, checks %0d, errors %0d",
-               maps_checked, maps_compared, checks, errors);
+      $display(
+          "maps checked %0d, compared with the model %0d, taken by the framer %0d, checks %0d, errors %0d",
+          maps_checked, maps_compared, downstream.maps_taken, checks, errors);
+      if (ploam_open_answers > 0 || model.ploam_unsure_gone > 0) begin
+        $display("PLOAM_REQ writes with either answer allowed %0d, unsure requests found gone %0d",
+                 ploam_open_answers, model.ploam_unsure_gone);
+      end
       if (errors == 0 && maps_checked > 0) begin
         $display("PASS");
       end else begin
@@ -634,10 +649,25 @@ package olv_env_pkg;
 
       now++;
       rst_n = (vif.rst_n === 1'b1);
+      framer_sample();
 
       // Reset
       if (!rst_n) begin
         if (!in_reset) enter_reset();
+
+        // With rst_n low from power-up the ports are closed from the first rising edge, so what
+        // is sampled at that edge is not checked
+        if ((release_cycle >= 0 || now > 1) && (vif.rec_valid === 1'b1 || vif.pready === 1'b1 ||
+                                                vif.qw_ready === 1'b1 || vif.hint_ready === 1'b1))
+        begin
+          error($sformatf(
+                "rec_valid %b, pready %b, qw_ready %b or hint_ready %b high while rst_n is low",
+                vif.rec_valid,
+                vif.pready,
+                vif.qw_ready,
+                vif.hint_ready
+                ));
+        end
         finished = apb.sample(now);
         if (vif.fs_strobe === 1'b1) begin
           downstream.strobe_taken();
@@ -646,9 +676,12 @@ package olv_env_pkg;
         drive_inputs();
         return;
       end
+      // The block leaves reset at the second rising edge with rst_n high and raises map_abort
+      // for the cycle that ends at the fourth
       if (in_reset) begin
         in_reset = 0;
         release_cycle = now;
+        reset_abort_due = now + 3;
         init_known = 0;
       end
 
@@ -684,6 +717,7 @@ package olv_env_pkg;
       block_frame = 0;
       abort_due = -1;
       abort_optional = -1;
+      reset_abort_due = -1;
       deadline_aborted = 0;
       last_status_cycle = -1000;
 
@@ -821,7 +855,9 @@ package olv_env_pkg;
 
       if (vif.map_abort === 1'b1) begin
         downstream.collected.delete();
-        if (abort_due >= 0 && now == abort_due) begin
+        if (reset_abort_due >= 0 && now == reset_abort_due) begin
+          reset_abort_due = -1;
+        end else if (abort_due >= 0 && now == abort_due) begin
           abort_due = -1;
         end else if (abort_optional >= 0 && now == abort_optional) begin
           // A fallback map with no record out yet was lost to the strobe
@@ -842,6 +878,10 @@ package olv_env_pkg;
         error("no map_abort in the cycle after a strobe that abandoned a map");
         abort_due = -1;
       end
+      if (reset_abort_due >= 0 && now > reset_abort_due) begin
+        error("no map_abort at the fourth rising edge of clk after rst_n rose");
+        reset_abort_due = -1;
+      end
       if (abort_optional >= 0 && now > abort_optional) abort_optional = -1;
 
       // Deadline passed with no map_done and no abort yet
@@ -852,6 +892,59 @@ package olv_env_pkg;
       end
 
       if (vif.map_done === 1'b1 && !strobe) map_ended(offset);
+    endfunction
+
+    // The framer takes a record in every cycle with rec_valid and rec_ready, drops what it holds
+    // at map_abort and sends what it holds at map_done. It runs through a reset of the block.
+    function void framer_sample();
+      model_rec_t sorted[$];
+      if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) begin
+        model_rec_t record;
+        record.alloc_id = vif.rec_alloc_id;
+        record.start = vif.rec_start;
+        record.grant = vif.rec_grant;
+        record.dbru = vif.rec_dbru;
+        record.ploam = vif.rec_ploam;
+        record.profile = vif.rec_profile;
+        downstream.held.push_back(record);
+      end
+      if (vif.map_abort === 1'b1) downstream.held.delete();
+      if (vif.map_done !== 1'b1) return;
+
+      downstream.maps_taken++;
+      check(downstream.held.size() == vif.map_count, $sformatf(
+            "the framer holds %0d records at a map_done with map_count %0d",
+            downstream.held.size(),
+            vif.map_count
+            ));
+      sorted = downstream.held;
+      sorted.sort(record) with (record.start);
+      foreach (sorted[index]) begin
+        int ends;
+        ends = sorted[index].start + sorted[index].grant;
+        if (ends > cfg.frame_words) begin
+          error($sformatf(
+                "the framer holds Alloc-ID %0d at StartTime %0d with GrantSize %0d, past the frame",
+                sorted[index].alloc_id,
+                sorted[index].start,
+                sorted[index].grant
+                ));
+          break;
+        end
+        if (index > 0 && sorted[index].start < sorted[index-1].start + sorted[index-1].grant) begin
+          error($sformatf(
+                "the framer holds overlapping records: Alloc-ID %0d at %0d for %0d, Alloc-ID %0d at %0d",
+                sorted[index-1].alloc_id,
+                sorted[index-1].start,
+                sorted[index-1].grant,
+                sorted[index].alloc_id,
+                sorted[index].start
+                ));
+          break;
+        end
+      end
+      checks++;
+      downstream.held.delete();
     endfunction
 
     function void check_idle_records();
@@ -883,6 +976,7 @@ package olv_env_pkg;
       if (offset > map_cycles_highest) map_cycles_highest = offset;
       open_map.records = downstream.collected;
       downstream.collected.delete();
+      model.ploam_map_done(open_map.records);
       if (verbose) begin
         $display("[%0d] map %0d: %s, %0d records, map_done in cycle %0d%s", now,
                  (open_map.frame + 1) % 65536, status == 2 ? "fallback" : "normal",
@@ -1054,15 +1148,20 @@ package olv_env_pkg;
         note_window(apb_quiet_expected, item.wdata[3:0], item.wdata[31:16]);
         apb_quiet_cycle = now;
       end else if (item.addr == RegPloamReq) begin
-        bit expected;
-        expected =
-            model.ploam_req(block_frame, item.wdata[7:0], running && last_strobe_cycle == now);
-        check(item.pslverr == expected, $sformatf(
-              "PLOAM_REQ for ONU %0d: PSLVERR %b, expected %b",
-              item.wdata[7:0],
-              item.pslverr,
-              expected
-              ));
+        model_ploam_answer_e expected;
+        expected = model.ploam_judge(item.wdata[7:0], running && last_strobe_cycle == now);
+        if (expected == PloamEither) ploam_open_answers++;
+        if (expected != PloamEither) begin
+          check(item.pslverr == (expected != PloamTaken), $sformatf(
+                "PLOAM_REQ for ONU %0d: PSLVERR %b, expected %b",
+                item.wdata[7:0],
+                item.pslverr,
+                expected != PloamTaken
+                ));
+        end
+        if (expected == PloamTaken || (expected == PloamEither && !item.pslverr)) begin
+          model.ploam_take(item.wdata[7:0]);
+        end
       end else begin
         check(!item.pslverr, $sformatf("PSLVERR writing 0x%03x", item.addr));
         if (item.addr == RegMapCycles) map_cycles_highest = 0;
