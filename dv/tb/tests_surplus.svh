@@ -87,6 +87,7 @@ task automatic test_surplus_level();
   real first_after = 0.0;
   env.cfg.watchdog_cycles = (64 + 48) * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(42, 42, 43, 43);
   surplus_nested_population(weights, maxima);
   foreach (weights[alloc_id]) assured[alloc_id] = 0;
@@ -131,6 +132,7 @@ task automatic test_surplus_level();
             lowest_after,
             TargetFillPercent
             ));
+  target_first_report("surplus_level");
 endtask
 
 // The nested population under quiet windows, which move the level so that the unlimited
@@ -219,6 +221,7 @@ task automatic test_surplus_record();
   void'($value$plusargs("weights=%d", spread));
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(42, 42, 43, 43);
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
     weights[alloc_id] = 1 + alloc_id % spread;
@@ -252,6 +255,7 @@ task automatic test_surplus_record();
       lowest >= TargetFillPercent, $sformatf(
       "surplus_record: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
       ));
+  target_first_report("surplus_record");
 endtask
 
 // Weights 1 to 16, with ONUs 0 to 63 carrying T-CONTs of weight 1 to 4 only: at about 3.2 words
@@ -267,6 +271,7 @@ task automatic test_surplus_bursts();
   real lowest = 100.0;
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(40, 40, 40, 40);
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
     int onu = alloc_id % env.cfg.num_onu;
@@ -306,6 +311,7 @@ task automatic test_surplus_bursts();
       lowest >= TargetFillPercent, $sformatf(
       "surplus_bursts: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
       ));
+  target_first_report("surplus_bursts");
 endtask
 
 // Weights 1 to 16 and about 2.3 words per unit of weight with a poll interval of 255: a weight-1
@@ -388,6 +394,7 @@ task automatic test_overload_churn();
   int lowest_frame = -1;
   env.cfg.watchdog_cycles = (96 + 24) * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(8, 16, 24, 32);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     weights[alloc_id] = $urandom_range(16, 1);
@@ -445,6 +452,312 @@ task automatic test_overload_churn();
             lowest,
             TargetFillPercent
             ));
+  target_first_report("overload_churn");
+endtask
+
+// Short frames: the framer strobes `low` to `high` cycles after map_done. The bursts of such a
+// frame would end after several later strobes, so the T-CONTs are muted and the reports of the
+// map just played are injected right after its strobe, with the buffer that each T-CONT has left.
+function automatic void surplus_mute(int alloc_ids[$]);
+  foreach (alloc_ids[index]) begin
+    olv_tcont tcont = env.population.get(alloc_ids[index]);
+    tcont.mute = 1;
+  end
+endfunction
+
+function automatic void surplus_report_played();
+  olv_map_result map;
+  int delay = 1;
+  if (env.maps.size() == 0) return;
+  map = env.maps[$];
+  if (map.status == 0) return;
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    olv_tcont   tcont;
+    if (!record.dbru) continue;
+    tcont = env.population.get(record.alloc_id);
+    env.inject_status(record.alloc_id, env.current_frame(), 1, tcont.buffer_occupancy(), 0,
+                      record.grant - olv_pkg::DbruWords, delay);
+    delay++;
+  end
+endfunction
+
+task automatic surplus_short_frame(int low, int high);
+  env.wait_map_done();
+  env.force_strobe($urandom_range(high, low));
+  env.run_frames(1);
+  surplus_report_played();
+endtask
+
+// Idle words of a map whose T-CONTs sit on the ONUs given, not on Alloc-ID % num_onu
+function automatic int surplus_idle_of(olv_map_result map, int onu_of[int]);
+  int idle = env.cfg.frame_words - env.quiet_prefix((map.frame + 1) % 65536);
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    if (index == 0 || onu_of[record.alloc_id] != onu_of[map.records[index-1].alloc_id]) begin
+      idle -= env.live_params.overhead[record.profile];
+      if (record.ploam) idle -= olv_pkg::PloamWords;
+    end
+    idle -= record.grant;
+  end
+  return idle;
+endfunction
+
+// One slot whose record can never fit ahead of one that can. After the fixed grants of ONU 0 the
+// map has 376 words left, too few for a grant of G to Alloc-ID 3 on its burst of 360 overhead
+// words, while Alloc-ID 100 on the open burst of ONU 0 needs 51 for its 50 new words a frame.
+task automatic test_surplus_unfit();
+  int alloc_ids[$];
+  int onu_of[int];
+  int served = 0;
+  int missed = 0;
+  int most_idle = 0;
+  int resume_at_3 = 0;
+  longint granted = 0;
+  env.cfg.watchdog_cycles = 12 * longint'(env.cfg.frame_words);
+  env.start();
+  env.profile_set(0, 4);
+  env.profile_set(1, 360);
+  env.onu_set(0, 0, 1);
+  env.onu_set(1, 1, 1);
+  for (int alloc_id = 200; alloc_id < 210; alloc_id++) begin
+    env.tcont_set(alloc_id, 0, SourceFixed, 3850 << 8, 0, 3850, 0);
+    alloc_ids.push_back(alloc_id);
+    onu_of[alloc_id] = 0;
+  end
+  env.tcont_set(3, 1, SourceReport, 0, 0, WordMax, 1);
+  env.traffic(3, TrafficBacklog, 0);
+  env.tcont_set(100, 0, SourceReport, 0, 0, WordMax, 1);
+  env.traffic(100, TrafficConstant, 50);
+  alloc_ids.push_back(3);
+  alloc_ids.push_back(100);
+  onu_of[3]   = 1;
+  onu_of[100] = 0;
+  surplus_mute(alloc_ids);
+  env.commit();
+  repeat (6) surplus_short_frame(300, 1500);
+
+  // A map misses when Alloc-ID 100 is owed words and at least G more of them stayed idle. Its
+  // 50 words can't fit in a map where Alloc-ID 3 is polled, because that poll opens a burst of
+  // 361 words and leaves 15.
+  for (int index = 0; index < 24; index++) begin
+    int data[int];
+    int words;
+    int idle;
+    int demand;
+    int unsigned resume;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("surplus_unfit: map of frame %0d did not end normally", env.open_map.frame
+                ));
+    end else begin
+      target_data_of(env.open_map, data);
+      words  = data.exists(100) ? data[100] : 0;
+      idle   = surplus_idle_of(env.open_map, onu_of);
+      demand = env.model.demand_for_invariant(100);
+      granted += words;
+      env.read(RegResume, resume);
+      if (resume[olv_pkg::SlotW-1:0] == 3 && resume[ResumeTurnOpenBit]) resume_at_3++;
+      if (words >= 50) served++;
+      if (words < demand &&
+          idle >= env.live_params.min_grant + (words == 0 ? olv_pkg::DbruWords : 0))
+        missed++;
+      if (idle > most_idle) most_idle = idle;
+      if (env.verbose)
+        $display(
+            "surplus_unfit: map of frame %0d, Alloc-ID 100 %0d words of a demand of %0d, %0d idle, RESUME 0x%05x",
+            env.open_map.frame,
+            words,
+            demand,
+            idle,
+            resume
+        );
+    end
+    env.force_strobe($urandom_range(1500, 300));
+    env.run_frames(1);
+    surplus_report_played();
+  end
+  $display(
+      "FIGURE surplus_unfit: Alloc-ID 100 got its 50 words in %0d of 24 maps (%0d words in all), %0d maps left G or more idle while it was owed words, at most %0d idle, RESUME at slot 3 with its turn open after %0d maps",
+      served, granted, missed, most_idle, resume_at_3);
+  env.check(missed == 0, $sformatf(
+            "surplus_unfit: %0d of 24 maps left room idle while Alloc-ID 100 was owed words", missed
+            ));
+  env.check(granted >= 24 * 50 - 100, $sformatf(
+            "surplus_unfit: Alloc-ID 100 got %0d words in 24 maps, 50 arrive each frame", granted));
+endtask
+
+// A legal minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach,
+// ahead of 50 T-CONTs of maximum 50 that pass the test with their whole remaining maximum
+task automatic test_surplus_unfit_large();
+  int short_records = 0;
+  int empty_maps = 0;
+  int fewest = -1;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  env.param_set(ParamMinGrant, 55917);
+  env.profile_set(0, 4);
+  for (int onu = 0; onu < 9; onu++) env.onu_set(onu, 0, 1);
+  env.tcont_set(3, 0, SourceReport, 0, 0, WordMax, 255);
+  env.traffic(3, TrafficBacklog, 0);
+  for (int alloc_id = 100; alloc_id < 150; alloc_id++) begin
+    env.tcont_set(alloc_id, 1 + (alloc_id - 100) % 8, SourceReport, 0, 0, 50, 1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+  env.run_frames(4);
+
+  for (int index = 0; index < 24; index++) begin
+    int data[int];
+    int full = 0;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "surplus_unfit_large: map of frame %0d did not end normally", env.open_map.frame));
+    end else begin
+      target_data_of(env.open_map, data);
+      for (int alloc_id = 100; alloc_id < 150; alloc_id++)
+      if (data.exists(alloc_id) && data[alloc_id] == 50) full++;
+      short_records += 50 - full;
+      begin
+        int words = 0;
+        foreach (data[alloc_id]) words += data[alloc_id];
+        if (words == 0) empty_maps++;
+      end
+      if (fewest < 0 || full < fewest) fewest = full;
+    end
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE surplus_unfit_large: as few as %0d of the 50 small T-CONTs took their maximum of 50 words in a map, %0d T-CONT maps short of it in 24 maps, %0d maps granted nothing",
+      fewest, short_records, empty_maps);
+  env.check(short_records == 0, $sformatf(
+            "surplus_unfit_large: %0d of 1,200 T-CONT maps fell short of the maximum of 50 words",
+            short_records
+            ));
+endtask
+
+// A T-CONT whose maximum is just above G and whose share just below it, among 1,023 T-CONTs of
+// weight 7: Alloc-ID 500 (weight 4, maximum 17) is owed about 15.4 words a frame. With +mixed
+// the weights are 1 to 16 and 40% of the maxima between 4 and 40 words.
+task automatic test_fairness_near_grant();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  bit mixed = $test$plusargs("mixed");
+  real worst;
+  real lowest;
+  env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    if (mixed) begin
+      weights[alloc_id] = $urandom_range(16, 1);
+      maxima[alloc_id]  = ($urandom_range(99, 0) < 40) ? $urandom_range(40, 4) : WordMax;
+    end else begin
+      weights[alloc_id] = 7;
+      maxima[alloc_id]  = WordMax;
+    end
+    assured[alloc_id] = 0;
+  end
+  if (!mixed) begin
+    weights[500] = 4;
+    maxima[500]  = 17;
+  end
+  surplus_provision(weights, maxima);
+  env.run_frames(4);
+  target_fairness_run(mixed ? "fairness_near_grant mixed" : "fairness_near_grant", 64, weights,
+                      maxima, assured, 0, 1, worst, lowest);
+  if (!mixed) begin
+    $display(
+        "FIGURE fairness_near_grant Alloc-ID 500: %0d surplus words in 64 maps against a share of %0.1f, %0.2f quanta",
+        target_fair_measured[500], target_fair_share[500], target_fair_quanta[500]);
+    env.check(
+        target_fair_quanta[500] <= TargetFairnessQuanta, $sformatf(
+        "fairness_near_grant: Alloc-ID 500 is %0.2f quanta from its share", target_fair_quanta[500]
+        ));
+  end
+endtask
+
+// Weight 1 everywhere, Alloc-IDs s + 1,024 k, one in five with a fixed rate below 4 words or an
+// assured rate below 10 words, and short frames: every map from the second fills at least 99%
+task automatic test_overload_steady();
+  int alloc_ids[$];
+  int count = env.cfg.num_tcont;
+  int profiles[int];
+  real first_fill = 0.0;
+  real lowest = 100.0;
+  int lowest_frame = -1;
+  int measured = 0;
+  env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, $urandom_range(60, 20));
+  for (int onu = 0; onu < env.cfg.num_onu; onu++)
+    env.onu_set(onu, $urandom_range(env.cfg.num_profile - 1, 0), 1);
+  for (int slot = 0; slot < count; slot++) begin
+    int alloc_id = slot + count * $urandom_range(16384 / count - 1, 0);
+    int fixed_rate = 0;
+    int assured_rate = 0;
+    if ($urandom_range(4, 0) == 0) begin
+      if ($urandom_range(1, 0)) fixed_rate = $urandom_range(4 * 256 - 1, 1);
+      else assured_rate = $urandom_range(10 * 256 - 1, 1);
+    end
+    env.tcont_set(alloc_id, slot % env.cfg.num_onu, SourceReport, fixed_rate, assured_rate, WordMax,
+                  1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+    alloc_ids.push_back(alloc_id);
+  end
+  surplus_mute(alloc_ids);
+  env.commit();
+
+  // Every T-CONT reports its backlog in the frame after the commit
+  surplus_short_frame(500, 2000);
+  foreach (alloc_ids[index])
+    env.inject_status(alloc_ids[index], env.current_frame(), 1, TargetBacklogBufocc, 0, 0,
+                      1 + index);
+  surplus_short_frame(500, 2000);
+
+  for (int index = 0; index < 40; index++) begin
+    real fill;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "overload_steady: map of frame %0d did not end normally", env.open_map.frame));
+    end else begin
+      fill = target_fill(env.open_map);
+      if (env.verbose)
+        $display(
+            "overload_steady: map %0d (frame %0d) fills %0.3f%%, %0d rounds%s",
+            index + 1,
+            env.open_map.frame,
+            fill,
+            env.model.rounds_run(),
+            env.model.finishing_round() ? " with a finishing round" : ""
+        );
+      if (index == 0) first_fill = fill;
+      else begin
+        measured++;
+        if (fill < lowest) begin
+          lowest = fill;
+          lowest_frame = env.open_map.frame;
+        end
+      end
+    end
+    env.force_strobe($urandom_range(2000, 500));
+    env.run_frames(1);
+    surplus_report_played();
+  end
+  $display(
+      "FIGURE overload_steady: %0.3f%% lowest fill of %0d maps from the second (map of frame %0d, first map %0.3f%%)",
+      lowest, measured, lowest_frame, first_fill);
+  env.check(measured >= 39, $sformatf("overload_steady: only %0d maps were measured", measured));
+  env.check(
+      lowest >= TargetFillPercent, $sformatf(
+      "overload_steady: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
+      ));
+  target_first_report("overload_steady");
 endtask
 
 task automatic run_surplus_test(string name, output bit matched);
@@ -456,6 +769,10 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_bursts": test_surplus_bursts();
     "surplus_aging": test_surplus_aging();
     "overload_churn": test_overload_churn();
+    "surplus_unfit": test_surplus_unfit();
+    "surplus_unfit_large": test_surplus_unfit_large();
+    "fairness_near_grant": test_fairness_near_grant();
+    "overload_steady": test_overload_steady();
     default: matched = 0;
   endcase
 endtask

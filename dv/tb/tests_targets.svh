@@ -226,6 +226,11 @@ function automatic void target_watch_map(olv_map_result map);
   end
 endfunction
 
+// Surplus, share and distance in quanta of every T-CONT in the last fairness run
+longint target_fair_measured[int];
+real target_fair_share[int];
+real target_fair_quanta[int];
+
 // Surplus of every T-CONT over `frames` overloaded maps against its max-min fair share. The
 // share of each map is the water filling of the words the map leaves for data, less the assured
 // words, with caps of min(demand, maximum) less the assured words. One quantum of a T-CONT is
@@ -298,10 +303,14 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
     env.run_frames(1);
   end
 
+  target_fair_measured = measured;
+  target_fair_share = share;
+  target_fair_quanta.delete();
   foreach (measured[alloc_id]) begin
     real words = (measured[alloc_id] > share[alloc_id]) ? measured[alloc_id] - share[alloc_id] :
         share[alloc_id] - measured[alloc_id];
     real quanta = (largest > 0) ? words / target_quantum_words(weights[alloc_id], largest) : 0.0;
+    target_fair_quanta[alloc_id] = quanta;
     if (quanta > worst) begin
       worst = quanta;
       worst_words = words;
@@ -337,6 +346,103 @@ task automatic target_fairness(string figure, int frames, int weights[int], int 
   real lowest_fill;
   target_fairness_run(figure, frames, weights, maxima, assured, quiet, 0, worst, lowest_fill);
 endtask
+
+// First overloaded map after every change. A change is the reset, a COMMIT made live at a strobe
+// or a new quiet prefix. The first normal map after it whose T-CONTs ask for more data words than
+// the map leaves (the model's demands, capped by the maxima) is measured against the fill target.
+bit target_first_on = 0;
+bit target_first_pending = 0;
+int target_first_measured = 0;
+real target_first_lowest = 100.0;
+int target_first_frame = -1;
+int target_first_changes = 0;
+
+function automatic bit target_overloaded(olv_map_result map);
+  longint wanted = 0;
+  foreach (env.population.tconts[alloc_id]) begin
+    int demand = env.model.demand_for_invariant(alloc_id);
+    int maximum = env.model.max_words(alloc_id);
+    wanted += (demand < maximum) ? demand : maximum;
+  end
+  return wanted > target_available(map);
+endfunction
+
+task automatic target_first_monitor();
+  longint seen_strobe = -1;
+  int previous_prefix = -1;
+  bit armed = 0;
+  while (target_first_on) begin
+    @(negedge env.vif.clk);
+    if (env.in_reset && !target_first_pending) begin
+      target_first_pending = 1;
+      target_first_changes++;
+    end
+    if (env.commit_armed) armed = 1;
+    if (env.open_map == null || env.open_map.strobe_cycle == seen_strobe) continue;
+
+    // A new pass: its commit and quiet prefix
+    if (armed && !env.commit_armed) begin
+      armed = 0;
+      if (!target_first_pending) target_first_changes++;
+      target_first_pending = 1;
+    end
+    if (env.quiet_prefix((env.open_map.frame + 1) % 65536) != previous_prefix) begin
+      if (previous_prefix >= 0 && !target_first_pending) target_first_changes++;
+      target_first_pending = 1;
+      previous_prefix = env.quiet_prefix((env.open_map.frame + 1) % 65536);
+    end
+    if (env.open_map.done_cycle < 0) continue;
+    seen_strobe = env.open_map.strobe_cycle;
+    if (!target_first_pending || env.open_map.status != 1 || !env.open_map.predictable) continue;
+    if (!target_overloaded(env.open_map)) continue;
+    begin
+      real fill = target_fill(env.open_map);
+      target_first_pending = 0;
+      target_first_measured++;
+      if (env.verbose)
+        $display(
+            "first overloaded map after a change: frame %0d fills %0.3f%%, %0d rounds%s",
+            env.open_map.frame,
+            fill,
+            env.model.rounds_run(),
+            env.model.finishing_round() ? " with a finishing round" : ""
+        );
+      if (target_first_frame < 0 || fill < target_first_lowest) begin
+        target_first_lowest = fill;
+        target_first_frame  = env.open_map.frame;
+      end
+    end
+  end
+endtask
+
+// Called right after env.start(), which counts as the first change
+function automatic void target_first_watch();
+  target_first_on = 1;
+  target_first_pending = 1;
+  target_first_changes = 1;
+  target_first_measured = 0;
+  target_first_lowest = 100.0;
+  target_first_frame = -1;
+  fork
+    target_first_monitor();
+  join_none
+endfunction
+
+function automatic void target_first_report(string label);
+  target_first_on = 0;
+  $display(
+      "FIGURE %s first maps: %0.3f%% lowest fill of the first overloaded map after each of %0d changes (%0d measured, map of frame %0d)",
+      label, target_first_lowest, target_first_changes, target_first_measured, target_first_frame);
+  env.check(target_first_measured > 0, $sformatf(
+            "%s: no first overloaded map after a change was measured", label));
+  env.check(target_first_lowest >= TargetFillPercent, $sformatf(
+            "%s: first overloaded map after a change fills %0.3f%% (frame %0d), target %0.1f%%",
+            label,
+            target_first_lowest,
+            target_first_frame,
+            TargetFillPercent
+            ));
+endfunction
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
 // QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
@@ -501,6 +607,7 @@ task automatic test_overload_fill();
   int  first_frame;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   env.param_set(ParamPollInterval, 1);
   target_provision(count, 2, 4, 4, 8);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
@@ -545,6 +652,7 @@ task automatic test_overload_fill();
   env.check(measured > 0, "no overloaded map was measured");
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
+  target_first_report("overload_fill");
 endtask
 
 // Frame that took the first backlog report of each odd Alloc-ID. Inputs
@@ -683,6 +791,7 @@ task automatic test_overload_mixed();
   bit worked = (count == 1024 && env.cfg.num_onu == 256 && env.cfg.frame_words == 38880);
   env.cfg.watchdog_cycles = 60 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
 
   if (worked) begin
     for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 40);
@@ -719,6 +828,7 @@ task automatic test_overload_mixed();
   env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
+  target_first_report("overload_mixed");
 endtask
 
 // The mixed population of overload_mixed over 64 overloaded frames, with quiet windows. The
@@ -748,6 +858,7 @@ task automatic test_overload_nested();
   int measured = 0;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
 
   // Polled in every fixed sweep, so round 1 starts with every burst and DBRu charged
   env.param_set(ParamPollInterval, 1);
@@ -771,6 +882,7 @@ task automatic test_overload_nested();
   env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
+  target_first_report("overload_nested");
 endtask
 
 task automatic run_target_test(string name, output bit matched);
