@@ -98,9 +98,9 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 99.713% (lowest of 24 maps; 99.910% with seed 2) | `make test VARIANT=sr TEST=overload_mixed` |
 | The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps, one round each) | `make test VARIANT=sr TEST=overload_nested` |
 | The same with weights 1, maxima of 4 to 256 words in six groups and 16 unlimited, every map from the second | at least 99% | 100.000% (64 maps; first map 97.450%); 99.896% after a commit that changes a quarter of the T-CONTs | `make test VARIANT=sr TEST=surplus_level` |
-| The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% from the second map | 99.881% and 99.824% (first maps 100%) | `make test VARIANT=sr TEST=surplus_record`, `SEED=2 ARGS=+weights=16` |
+| The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 99.881% and 99.824% (first maps 100%) | `make test VARIANT=sr TEST=surplus_record`, `SEED=2 ARGS=+weights=16` |
 | The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 99.657% (lowest of 32 maps) | `make test VARIANT=sr TEST=surplus_bursts` |
-| The same under random commits of weights, maxima and quiet windows | at least 99% from the second map after each change | 99.933% (46 maps after 25 changes) | `make test VARIANT=sr TEST=overload_churn` |
+| The same under random commits of weights, maxima and quiet windows | at least 99% | 99.933% (46 maps after 25 changes) | `make test VARIANT=sr TEST=overload_churn` |
 | Idle words after a round cut at the last slot | less than the minimum grant plus one burst's extras | 0 words in 7 cuts | `make test VARIANT=sr TEST=surplus_cut` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
 | Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.09 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
