@@ -264,7 +264,8 @@ every slot once.
    * - assured sweep
      - slots 0 to N-1: hints and assured grants
    * - surplus
-     - up to four rounds, each a sweep in slot order
+     - a finishing round when a round is unfinished, then up to five fresh rounds, each a sweep in
+       slot order
    * - pack
      - records are streamed to the framer, then ``map_done``
 
@@ -683,59 +684,77 @@ level L, every deficit and every allowance. These fields are 24 bits wide and sa
 2^24 - 1. Grants are whole words, and the fractions stay in the deficits.
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs and L
-keeps its value. Otherwise the pass runs up to four rounds. A round visits slots in index order
-with one quantum. A fresh round visits every slot from 0 to N-1. A round that the room stopped
-before its last slot is unfinished, and the next pass that runs surplus rounds finishes it before
-anything else: its first round visits only the slots from the resume pointer P to N-1, at the
-quantum of the unfinished round. Slots below P are passed over in that round (no grant, no change
-to their deficit). Fresh rounds follow. Round r+1 runs when round r reached slot N-1 and ended
-with W above 0 and R above 0, and at most four rounds run in a pass, a finishing round included.
-So each round, whichever pass it ends in, gives every slot one visit at its quantum (the one
-exception, a probe that takes the last of the room, is given below).
+keeps its value. Otherwise the pass runs a finishing round when a round is unfinished, and then
+up to five fresh rounds. A round visits slots in index order with one quantum. A fresh round
+visits every slot from 0 to N-1. A round that the room stopped before its last slot is
+unfinished, and the next pass that runs surplus rounds finishes it before anything else: its
+first round visits only the slots from the resume pointer P to N-1, at the quantum of the
+unfinished round. Slots below P are passed over in that round (no grant, no change to their
+deficit). Fresh rounds follow. The round after round r runs when round r reached slot N-1 and
+ended with W above 0 and R above 0, and when fewer than five fresh rounds have run in the pass.
+The finishing round does not count among the five. So each round, whichever pass it ends in,
+gives every slot one visit at its quantum (the one exception, a probe that takes the last of the
+room, is given below).
 
 Grants of one visit
 ^^^^^^^^^^^^^^^^^^^
 
 For a visited eligible slot of weight w, with data words so far x, demand D, maximum M and
-deficit d, the remaining words are D - x and M - x. The candidate of an allowance A is
-c(A) = min(floor(A / 256), D - x, M - x). A candidate passes the minimum-grant test when it is
-above 0 and either x + c >= G, or c = D - x, or c = M - x. So the minimum grant G is tested on
-the T-CONT's record in the map, not on the increment of one round.
+deficit d, the remaining words are D - x and M - x. The allowance of the visit is
+A = d + w * Q, or d alone for the slot at P in a finishing round when the unfinished round ended
+by cutting that slot (its turn is open), because the cut round already added its quantum. The
+candidate of an allowance A is c(A) = min(floor(A / 256), D - x, M - x). A candidate passes the
+minimum-grant test when it is above 0 and either x + c >= G, or c = D - x, or c = M - x. So the
+minimum grant G is tested on the T-CONT's record in the map, not on the increment of one round.
 
 * Probe (first fresh round only): a monitor-sourced slot with demand 0, a maximum above 0, no
   allocation yet in this map and a poll age at least the poll interval is offered a probe of
   min(G, M) data words, made when its cost fits in R. A probe does not change the deficit or the
   resume pointer.
-* Otherwise, when the slot is open for surplus: the allowance A is d + w * Q. The one exception
-  is the slot at P in a finishing round when the unfinished round ended by cutting that slot (its
-  turn is open): its allowance is d alone, because the cut round already added its quantum.
-  With c = c(A):
+* Otherwise, when the slot is open for surplus, with c = c(A):
 
   * When c does not pass the test, nothing is granted and the deficit becomes A. The T-CONT is
     held: its allowance grows round by round, across frames too, until a record of G fits.
   * When c passes and c plus the extras fits in R, the grant g is c. The allocation is made and P
     becomes the slot after this one (0 after slot N-1).
-  * When c passes and does not fit, the slot is cut: g is R less the extras, or 0 when R is below
-    the extras, and g becomes 0 when x + g < G. A grant above 0 is an allocation. P becomes this
-    slot, its turn is open, and the surplus rounds end here: no further slot is visited and no
-    further round runs. A cut leaves less than G plus one burst's extras unused.
+  * When c passes and does not fit, let g be R less the extras. If R is at least the extras and
+    x + g >= G, the slot is cut: g is granted, which leaves R at 0, P becomes this slot, its turn
+    is open, and the surplus rounds end here. Otherwise no record of the slot fits in what is
+    left, and the slot is passed by for want of room: nothing is granted, the deficit becomes A,
+    P does not move, and the round goes on with the next slot.
 
-  The deficit becomes A - 256 * g when g is below both D - x and M - x. When g equals D - x or
-  M - x (the grant takes the whole remaining demand or maximum), the deficit becomes 0 if
-  x + g >= G, and the lesser of A - 256 * g and 256 * g otherwise. A T-CONT whose record stays
-  below G in this way can take its whole maximum only every few frames, so it keeps what it
-  gathered beyond its grant, up to one more such grant, and zeroing it would hold the T-CONT
-  below its share.
-* Otherwise the deficit is kept, or becomes 0 when the weight is 0. A slot that its demand or
-  maximum has stopped keeps what it is owed, which the rules above bound by a fraction of a
-  word, a grant held below G, or what a cut left of one round's allowance.
+  After a grant g, the deficit becomes:
 
-The surplus rounds also end the moment a whole grant or a probe brings R to 0. The round then in
-progress is unfinished unless that happened at slot N-1, with P where the last grant left it. A
-probe does not move P, so when a probe takes the last of the room, a slot held between that grant
-and the probe is visited again by the finishing round. A cut
-always leaves its round unfinished, at slot N-1 too. The turn is open from a cut until the
-finishing round visits the slot.
+  * the lesser of A - 256 * g and 256 * M when g = M - x and D - x > g (the grant takes the whole
+    remaining maximum and demand is left);
+  * 0 when g = D - x and x + g >= G (the grant takes the whole remaining demand);
+  * the lesser of A - 256 * g and 256 * g when g = D - x and x + g < G;
+  * A - 256 * g otherwise.
+
+* Otherwise, when the weight is above 0 and the slot's maximum has stopped it with demand left
+  (M <= x and D > x), the deficit becomes the lesser of A and 256 * M. Any other slot of weight
+  above 0 keeps its deficit, and a slot of weight 0 has its deficit set to 0.
+
+A T-CONT stopped at its maximum keeps gathering its quanta, up to one more whole maximum. Its
+share can lie below its maximum although one frame's grant reaches it (a maximum of 17 words
+with G = 16 and a share of 15.4 words a frame is taken whole every few frames), so what it
+gathers in the later rounds of such a frame is still owed to it. A T-CONT whose record stays below
+G takes its whole demand only every few frames in the same way, and keeps what it gathered
+beyond its grant, up to one more such grant. A T-CONT whose demand a grant has met in full and
+at G or more is owed nothing more, and its deficit is cleared.
+
+A slot passed by for want of room keeps its allowance, so it loses nothing by its place in the
+ring, and the room that it cannot use goes to the slots after it. It is left out of W, E and the
+count n of the next round (see `Later rounds`_), because the room only falls during a pass and
+the slot cannot be served by a later round of it. Room that no slot can use stays idle. It is
+less than G plus one burst's extras.
+
+The surplus rounds end the moment a grant or a probe brings R to 0. The round then in progress is
+unfinished unless that happened at slot N-1, with P where the last grant left it. A probe does
+not move P, so when a probe takes the last of the room, a slot held or passed by between that
+grant and the probe is visited again by the finishing round. A cut always leaves its round
+unfinished, at slot N-1 too. The turn is open from a cut until the finishing round visits the
+slot.
 
 A slot that is not eligible has its deficit set to 0. A held report-sourced T-CONT sends no DBRu,
 and its report is kept fresh by the poll of the fixed sweep for a demand above 0 and a report age
@@ -792,19 +811,27 @@ quantum also after a finishing round, whose grants F already counts.
 Later rounds
 ^^^^^^^^^^^^
 
-Every fresh round after the first has Q = floor(256 * (R - E) / W), with R - E taken as 0 when E
-exceeds R, from the R, W and E that the round before it left. That round gathers W over the slots
-that are open for surplus after their visit (passed-over slots of a finishing round count with
-their state unchanged), and E over those of them whose candidate c(d) on their deficit d alone, as
-it stands after the visit, passes the minimum-grant test: one DBRu word if the slot is
-report-sourced and has no allocation yet in this map, and, for the first such slot of an ONU whose
-burst is not open, its overhead plus 12 words if a PLOAMu request is pending.
+Every fresh round after the first has Q = floor(256 * (R - E + n) / W), with R - E + n taken as 0
+when E exceeds R + n, from the R, W, E and n that the round before it left. That round gathers W
+and n over the slots that are open for surplus after their visit, except a slot passed by for want
+of room in that visit (passed-over slots of a finishing round count with their state unchanged):
+W is the sum of their weights and n their number. It gathers E over those of them whose candidate
+c(d) on their deficit d alone, as it stands after the visit, passes the minimum-grant test: one
+DBRu word if the slot is report-sourced and has no allocation yet in this map, and, for the first
+such slot of an ONU whose burst is not open, its overhead plus 12 words if a PLOAMu request is
+pending. W, n and E saturate as the sums of the first fresh round do (E at 65,535).
 
-Such a slot passes at any quantum, so E sets room aside only for bursts that the next round will
-open. A slot held below G is left out, because the next round's quantum is not known when the slot
-is visited and is usually far smaller than the round's own. Setting its extras aside would leave
-that room idle when the slot stays held, and a burst that it does open is paid from the room, with
-a cut if the room runs out.
+A slot's whole-word grant falls short of its weighted quantum by less than a word, so a round sized
+to hand out only R - E words would leave up to a word a slot idle. Under equal weights the
+deficits carry equal fractions, and such a round can leave the room untouched. The n words let
+every slot round up, so the room usually runs out before slot N-1, and the slots after the last
+grant get their visit in the finishing round of the next pass.
+
+A slot counted in E passes at any quantum, so E sets room aside only for bursts that the next
+round will open. A slot held below G is left out, because the next round's quantum is not known
+when the slot is visited and is usually far smaller than the round's own. Setting its extras aside
+would leave that room idle when the slot stays held, and a burst that it does open is paid from
+the room, with a cut if the room runs out.
 
 Example
 ^^^^^^^
@@ -815,22 +842,23 @@ G = 16 and F = 38,880.
 
 The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
 Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and,
-because its record stays below G, keeps a deficit of 2,560 (one more grant of 10 words). An
-uncapped one takes 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000
-on the capped slots and 624 on the others, and leaves R = 16,992 with W = 24 and E = 0. Round 2
-has Q = floor(256 * 16,992 / 24) = 181,248 (708 words), every uncapped slot takes 708 and keeps
-its deficit of 248, and the frame is full at slot N-1, so the round is finished. L is now
-188,152.
+because demand is left, keeps a deficit of 2,560 (one more whole maximum). An uncapped one takes
+26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000 on the capped
+slots and 624 on the others, and leaves R = 16,992 with W = 24, n = 24 and E = 0. Round 2 has
+Q = floor(256 * 17,016 / 24) = 181,504 (709 words). Each uncapped slot's allowance is 181,752, so
+slots 1,000 to 1,022 take 709 words each and slot 1,023 is cut to the 685 words left. It keeps a
+deficit of 6,392 with its turn open, and round 2 is unfinished. L is now 188,408.
 
-In the second map the assured sweep finds, at level L, the capped slots at their maximum (c_L =
-10, adding 2,560 each to F) and the uncapped ones short at A_L = 248 + 188,152 = 188,400. So
-F = 2,560,000 + 24 * 188,400 = 7,081,600, E_L = 11,264 and W_L = 24. F exceeds
-256 * (R - E_L) = 7,069,696 by 11,904, and the step down gives
-Q = 188,152 - ceil(11,904 / 24) = 187,656. Round 1 grants 10 words to each capped slot and
-floor(187,904 / 256) = 734 to each uncapped one, which leaves no fraction, and fills the frame
-exactly in one round. In the third map F = 2,560,000 + 24 * 187,656 is 5,952 below
-256 * (R - E_L), the step up gives Q = 187,904, and from the fourth map on F meets the room
-exactly and the quantum stays at L = 187,904.
+The second map sizes its first fresh round at level L. The capped slots add 2,560 each to F. The
+uncapped ones are short, at A_L = 248 + 188,408 = 188,656, except slot 1,023, whose open turn
+gives it A_L = 6,392 + 188,408 = 194,800. So F = 2,560,000 + 23 * 188,656 + 194,800 = 7,093,888,
+E_L = 11,264 and W_L = 24. F exceeds 256 * (R - E_L) = 7,069,696 by 24,192, and the step down
+gives Q = 188,408 - 1,008 = 187,400. The finishing round then visits slot 1,023 alone, which takes
+24 words on its deficit of 6,392 and opens its burst. Round 1 grants 10 words to each capped slot
+and 733 to each uncapped one and fills the frame exactly at slot N-1. L is now
+181,504 + 187,400 = 368,904, and the third map steps down from it to Q = 187,904. From then on F
+meets the room exactly, every uncapped slot takes 734 words in one round and the quantum stays at
+L = 187,904.
 
 Fairness and fill
 ^^^^^^^^^^^^^^^^^
@@ -840,10 +868,11 @@ maximum allow it gets the same number of words per unit of weight, and one that 
 maximum stops below that level gets exactly what it can take. One quantum of a T-CONT is the
 larger of its weight times the largest round quantum of the frames measured and G, since a record
 below G is held back. Over 64 overloaded frames of a steady population every T-CONT stays within
-one quantum of its share, and every map from the second of such a population grants at least 99%
-of the words not spent on overhead or quiet windows, whatever the weights and maxima, as long as
-the minimum grant plus one burst's extras is below 1% of the room. A cut can leave that much
-unused, so a larger minimum grant lowers the bound by as much.
+one quantum of its share. Every overloaded map, the first after a reset or a commit included,
+grants at least 99% of the words not spent on overhead or quiet windows, whatever the weights and
+maxima, as long as the minimum grant plus one burst's extras is below 1% of the room. A cut or a
+slot passed by for want of room can leave that much unused, so a larger minimum grant lowers the
+bound by as much.
 
 The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
 round is shown in QUANTUM and the level L in LEVEL.
