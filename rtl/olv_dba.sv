@@ -111,6 +111,7 @@ module olv_dba
   logic                                          sweep_done;
   logic          [         WordW-1:0]            room;
   logic          [    WeightSumW-1:0]            weight_sum;
+  logic          [           SlotW:0]            open_count;
   logic          [         WordW-1:0]            pending_extras;
   logic          [   DeficitSumW-1:0]            deficit_sum;
   logic          [   LevelWordsW-1:0]            level_words;
@@ -407,6 +408,7 @@ module olv_dba
       .done          (sweep_done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
       .level_words   (level_words),
@@ -432,6 +434,7 @@ module olv_dba
       .sweep_done    (sweep_done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
       .level_words   (level_words),

@@ -69,7 +69,7 @@ package olv_pkg;
       hint_depth: 2,
       quiet_depth: 4,
       ploam_depth: 8,
-      max_rounds: 4,
+      max_rounds: 5,
 `ifdef OLV_BUILD_CO
       build: BuildCo
 `else
@@ -311,6 +311,8 @@ package olv_pkg;
     logic [DeficitW-1:0] allowance;
     logic [WordW-1:0]    rem_least;
     logic [WordW-1:0]    need;
+    logic                stop_at_max;
+    logic [DeficitW-1:0] max_units;
     logic [WordW-1:0]    probe_words;
   } sp_offer_t;
 
@@ -329,6 +331,7 @@ package olv_pkg;
     logic [DeficitW-1:0] deficit;
     logic                again;
     logic                held;
+    logic                unfit;
     logic                cut;
   } sp_grant_t;
 

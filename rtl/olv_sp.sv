@@ -3,9 +3,9 @@
 // We skip the surplus rounds after a shortfall or when no room is left. Otherwise we first size
 // the first fresh round from the assured sweep's sums, by a step from the carried level L or from
 // (256(R - E) - S) / W, then finish a round that an earlier pass left unfinished at its saved
-// quantum, and run fresh rounds from slot 0 after it, each later one sized by 256(R - E) / W from
-// what the round before it left, up to four rounds in all. The first round of a pass sets L to its
-// quantum and every later round adds its own, each as it starts.
+// quantum, and run fresh rounds from slot 0 after it, each later one sized by 256(R - E + n) / W
+// from what the round before it left, up to max_rounds fresh rounds. The first round of a pass
+// sets L to its quantum and every later round adds its own, each as it starts.
 
 module olv_sp
   import olv_pkg::*;
@@ -20,6 +20,7 @@ module olv_sp
     input  logic                     sweep_done,
     input  logic   [      WordW-1:0] room,
     input  logic   [ WeightSumW-1:0] weight_sum,
+    input  logic   [        SlotW:0] open_count,
     input  logic   [      WordW-1:0] pending_extras,
     input  logic   [DeficitSumW-1:0] deficit_sum,
     input  logic   [LevelWordsW-1:0] level_words,
@@ -44,7 +45,7 @@ module olv_sp
     output logic   [   QuantumW-1:0] quantum_first
 );
 
-  localparam int unsigned RoundW = 2;
+  localparam int unsigned RoundW = $clog2(Config.max_rounds + 1);
   // Quanta carry FracW fraction bits, as rate credits do
   localparam int unsigned StepW = LevelWordsW + 2;
   localparam int unsigned ScaledW = QuantumW + 2;
@@ -63,6 +64,7 @@ module olv_sp
 
   state_e                state_q;
   logic   [  RoundW-1:0] round_q;
+  logic                  pass_first_q;
   logic                  first_size_q;
   logic                  step_mode_q;
   logic                  step_down_q;
@@ -88,7 +90,8 @@ module olv_sp
 
   assign pass_start = phase_start && phase == PhSurplus;
   assign skip_pass = shortfall || room == '0;
-  assign more_rounds = round_q != LastRound && !round_stopped && weight_sum != '0 && room != '0;
+  assign more_rounds = (finishing_q || round_q != LastRound) && !round_stopped &&
+      weight_sum != '0 && room != '0;
   assign leave = abandon || (state_q != StIdle && phase != PhSurplus);
 
   // Sizing. The sums stay in the sweep's registers until the next round starts, so the sizing
@@ -113,15 +116,18 @@ module olv_sp
   assign step_mode = first_size_q && level_q != '0 && level_weight != '0;
   assign keep_level = first_size_q && level_q != '0 && level_weight == '0 && step_up;
 
-  // 256(R - E) - S, of which only the low bits of S can leave it positive. The fraction byte of S
-  // is taken apart, as a borrow from the whole words, so that the adder spans whole words only.
+  // 256(R - E) - S for the first fresh round and 256(R - E + n) for a later one, whose S is 0. Only
+  // the low bits of S can leave it positive. The fraction byte of S is taken apart, as a borrow
+  // from the whole words, so that the adder spans whole words only.
   logic [ScaledW-FracW-1:0] scaled_words;
   logic [        FracW-1:0] scaled_fraction;
+  logic [ScaledW-FracW-1:0] scaled_count;
 
+  assign scaled_count = first_size_q ? '0 : (ScaledW - FracW)'(open_count);
   assign scaled_fraction = FracW'(0) - deficit_sum[FracW-1:0];
   assign scaled_words = (ScaledW - FracW)'(room) - (ScaledW - FracW)'(pending_extras) -
       (ScaledW - FracW)'(deficit_sum[QuantumW-1:FracW]) -
-      (ScaledW - FracW)'(deficit_sum[FracW-1:0] != '0);
+      (ScaledW - FracW)'(deficit_sum[FracW-1:0] != '0) + scaled_count;
   assign scaled = {scaled_words, scaled_fraction};
   assign scaled_positive = !scaled[ScaledW-1] && scaled != '0 &&
       deficit_sum[DeficitSumW-1:QuantumW] == '0;
@@ -129,7 +135,7 @@ module olv_sp
 
   always_comb begin
     if (!step_mode_q) begin
-      dividend = DividendW'(scaled[QuantumW-1:0]);
+      dividend = DividendW'(scaled[ScaledW-2:0]);
     end else if (!step_down_q) begin
       dividend = {{(DividendW - QuantumW) {1'b0}}, ~step[QuantumW-1:0]};
     end else begin
@@ -173,7 +179,7 @@ module olv_sp
 
   always_comb begin
     if (!step_mode_q) begin
-      sized_quantum = div_quotient;
+      sized_quantum = div_overflow ? '1 : div_quotient;
     end else if (!step_down_q) begin
       sized_quantum = level_step[QuantumW] ? '1 : level_step[QuantumW-1:0];
     end else begin
@@ -268,7 +274,9 @@ module olv_sp
             if (sweep_done) begin
               unfinished_q <= round_stopped;
               if (more_rounds) begin
-                round_q <= round_q + RoundW'(1);
+                if (!finishing_q) begin
+                  round_q <= round_q + RoundW'(1);
+                end
                 finishing_q <= 1'b0;
 
                 // The first fresh round was sized before the finishing round ran
@@ -306,8 +314,12 @@ module olv_sp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q <= '0;
+      pass_first_q <= 1'b0;
+    end else if (pass_start) begin
+      pass_first_q <= 1'b1;
     end else if (round_start) begin
-      level_q <= (round_q == '0) ? quantum_q : level_raised;
+      level_q <= pass_first_q ? quantum_q : level_raised;
+      pass_first_q <= 1'b0;
     end
   end
 
@@ -369,6 +381,7 @@ module olv_sp
   logic [      WordW-1:0] later_room_q;
   logic [ WeightSumW-1:0] later_weight_q;
   logic [      WordW-1:0] later_extras_q;
+  logic [        SlotW:0] later_count_q;
 
   // The first fresh round's case and its quantum against it, by products only
   typedef enum logic [1:0] {
@@ -400,8 +413,8 @@ module olv_sp
   assign first_need = 256 * longint'(seen_level_extras_q) + longint'(seen_level_words_q);
   assign first_room = 256 * longint'(seen_room_q);
   assign first_scaled = first_room - 256 * longint'(seen_extras_q) - longint'(seen_deficit_q);
-  assign later_share = (later_room_q > later_extras_q) ?
-      256 * (longint'(later_room_q) - longint'(later_extras_q)) : 0;
+  assign later_share = (longint'(later_room_q) + longint'(later_count_q) > longint'(later_extras_q))
+      ? 256 * (longint'(later_room_q) + longint'(later_count_q) - longint'(later_extras_q)) : 0;
   assign launched = longint'(quantum);
   assign launched_step = first_need - first_room;
   assign level_with_quantum = (longint'(level) + launched > QuantumTop) ? QuantumTop :
@@ -436,6 +449,7 @@ module olv_sp
       later_room_q <= '0;
       later_weight_q <= '0;
       later_extras_q <= '0;
+      later_count_q <= '0;
     end else begin
       if (pass_start) begin
         seen_room_q <= room;
@@ -451,6 +465,7 @@ module olv_sp
         later_room_q   <= room;
         later_weight_q <= weight_sum;
         later_extras_q <= pending_extras;
+        later_count_q  <= open_count;
       end
     end
   end
@@ -487,15 +502,15 @@ module olv_sp
   end
 
   olv_sp_rounds_config_a :
-  assert property (@(posedge clk) Config.max_rounds >= 1 && Config.max_rounds <= 4);
+  assert property (@(posedge clk) Config.max_rounds >= 1 && Config.max_rounds <= 7);
 
   olv_sp_round_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> phase == PhSurplus);
 
   olv_sp_round_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      round_start |-> pass_rounds_q < PassRoundW'(Config.max_rounds)
-          && round_q == RoundW'(pass_rounds_q));
+      round_start |-> pass_rounds_q < PassRoundW'(Config.max_rounds) + PassRoundW'(pass_unfinished_q)
+          && (finishing || round_q == RoundW'(pass_rounds_q - PassRoundW'(pass_unfinished_q))));
 
   // A finishing round is the first of its pass and starts at the resume pointer with the quantum
   // of the unfinished round, whatever the minimum grant
@@ -530,7 +545,7 @@ module olv_sp
   olv_sp_later_sums_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       sizing && !first_size_q |-> room == later_room_q && weight_sum == later_weight_q
-          && pending_extras == later_extras_q && deficit_sum == '0);
+          && pending_extras == later_extras_q && open_count == later_count_q && deficit_sum == '0);
 
   olv_sp_round_sums_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -568,7 +583,7 @@ module olv_sp
   olv_sp_later_quantum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       later_fresh_start |-> launched * longint'(later_weight_q) <= later_share
-          && later_share < (launched + 1) * longint'(later_weight_q));
+          && (launched == QuantumTop || later_share < (launched + 1) * longint'(later_weight_q)));
 
   // One division at most before each round, none between a finishing round and the first fresh
   // round, which was sized ahead of it
@@ -622,7 +637,7 @@ module olv_sp
 
   olv_sp_done_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> pass_rounds_q <= PassRoundW'(Config.max_rounds));
+      done |-> pass_rounds_q <= PassRoundW'(Config.max_rounds) + PassRoundW'(pass_unfinished_q));
 
   olv_sp_resume_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,9 +3,9 @@
 // The fit half runs in the first cycle of the charge step. It takes the candidate from the
 // allowance, tests the minimum grant on the T-CONT's record and checks whether a cut to the room
 // left after the extras would still pass it. The grant half, in the second cycle, picks the
-// outcome (held below the minimum grant, granted whole, or cut to what fits) and the deficit that
-// stays. A grant that takes the whole remainder on a record still below the minimum grant keeps
-// what is left of the allowance, up to the grant once more. The deficit is not on the room loop.
+// outcome (held below the minimum grant, granted whole, cut to what fits, or passed by when no
+// record of the slot fits) and the deficit that stays. A slot stopped at its maximum with demand
+// left keeps its allowance up to one more whole maximum. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -43,6 +43,7 @@ module olv_sp_grant
   logic [DeficitW-1:0] left;
   logic [DeficitW-1:0] whole_cap;
   logic [DeficitW-1:0] whole_left;
+  logic [DeficitW-1:0] kept;
 
   // Candidate and minimum-grant test; a candidate equal to the lesser remainder takes the whole
   // remaining demand or maximum
@@ -65,8 +66,22 @@ module olv_sp_grant
   assign cut_words = fit_q.cut_ok ? room_q.avail : '0;
   assign taken = fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
-  assign whole_cap = {fit_q.want, FracShift'(0)};
-  assign whole_left = (fit_q.want >= offer.need) ? '0 : ((left < whole_cap) ? left : whole_cap);
+
+  // A whole grant of the maximum with demand left keeps up to one more maximum. A whole grant of
+  // the demand clears the deficit once the record reaches G, and below G keeps up to one more
+  // such grant.
+  always_comb begin
+    if (offer.stop_at_max) begin
+      whole_cap = offer.max_units;
+    end else begin
+      whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
+    end
+  end
+  assign whole_left = (left < whole_cap) ? left : whole_cap;
+
+  // A slot stopped at its maximum with demand left gathers its quantum all the same
+  assign kept = !offer.stop_at_max ? deficit :
+      ((offer.allowance < offer.max_units) ? offer.allowance : offer.max_units);
 
   always_comb begin
     grant = '0;
@@ -84,15 +99,20 @@ module olv_sp_grant
         grant.data = fit_q.want;
         grant.deficit = fit_q.exhausted ? whole_left : left;
         grant.again = !fit_q.exhausted;
-      end else begin
+      end else if (fit_q.cut_ok) begin
         grant.cut = 1'b1;
-        grant.alloc = fit_q.cut_ok;
+        grant.alloc = 1'b1;
         grant.data = cut_words;
         grant.deficit = left;
         grant.again = 1'b1;
+      end else begin
+        // No record fits in the room left, which only falls in a pass, so the slot keeps its
+        // allowance and sits out the later rounds' sums
+        grant.unfit   = 1'b1;
+        grant.deficit = offer.allowance;
       end
     end else if (offer.keep) begin
-      grant.deficit = deficit;
+      grant.deficit = kept;
     end
   end
 
@@ -131,33 +151,52 @@ module olv_sp_grant
 
   olv_sp_grant_whole_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !grant.cut && !grant.held |-> grant.data == fit_q.want);
+    known && offer.eligible && !grant.cut && !grant.held && !grant.unfit |-> grant.data == fit_q.want);
 
-  // A cut leaves less than the minimum grant unused behind the extras
+  // A cut grants all that is left after the extras. A slot is passed by only when no record of
+  // it fits there, and keeps its allowance.
   olv_sp_grant_cut_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && grant.cut |-> grant.data == room_q.avail || !room_q.room_ok
-        || room_q.avail < offer.need || room_q.avail == '0);
+    known && grant.cut |-> grant.alloc && grant.data == room_q.avail && room_q.room_ok
+        && grant.data != '0 && grant.data >= offer.need);
+
+  olv_sp_grant_unfit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && grant.unfit |-> !grant.alloc && !grant.cut && !grant.held && !grant.again
+        && fit_q.pass && !fits_q && grant.deficit == offer.allowance
+        && (!room_q.room_ok || room_q.avail < offer.need || room_q.avail == '0));
 
   olv_sp_grant_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !grant.held && grant.data != offer.rem_least |->
+    known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
         grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
 
-  // A whole remainder clears the deficit on a record that reaches G, and otherwise keeps at most
-  // one more such grant
+  // A whole remainder of the maximum with demand left keeps up to one more maximum; one of the
+  // demand clears the deficit on a record that reaches G and otherwise keeps at most one more
+  // such grant
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
-        (grant.data >= offer.need ? grant.deficit == '0
-            : grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
-              && grant.deficit <= {grant.data, FracShift'(0)}));
+        grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
+        && (offer.stop_at_max ? (grant.deficit == offer.max_units
+              || grant.deficit == offer.allowance - {grant.data, FracShift'(0)})
+            : grant.data >= offer.need ? grant.deficit == '0
+            : grant.deficit <= {grant.data, FracShift'(0)}));
+
+  // A slot stopped at its maximum with demand left gathers up to one more maximum, and any other
+  // stopped slot keeps its deficit
+  olv_sp_grant_keep_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.keep |-> !grant.alloc && (offer.stop_at_max
+        ? grant.deficit <= offer.max_units && grant.deficit <= offer.allowance
+          && (grant.deficit == offer.max_units || grant.deficit == offer.allowance)
+        : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && !offer.eligible && !offer.probe |->
         grant == (offer.keep ? sp_grant_t
-'{deficit: deficit, default: '0}
+'{deficit: kept, default: '0}
   : '0));
 `endif
 

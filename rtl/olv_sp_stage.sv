@@ -3,8 +3,9 @@
 // A slot is either offered a probe (first fresh round, idle monitor-sourced T-CONT with a maximum
 // above 0 whose poll age is due) or, when it is open for surplus, its allowance: the deficit plus
 // the weighted quantum, both in 1/256 of a word. An eligible slot of some weight that its demand or
-// maximum has stopped keeps its deficit. The sweep engine multiplies weight and quantum as
-// the entry lands, so that the multiplier and this add sit in different cycles.
+// maximum has stopped is offered its allowance too, since one stopped at its maximum with demand
+// left keeps gathering. The sweep engine multiplies weight and quantum as the entry lands, so
+// that the multiplier and this add sit in different cycles.
 
 module olv_sp_stage
   import olv_pkg::*;
@@ -62,10 +63,17 @@ module olv_sp_stage
     offer.eligible = drr;
     offer.probe = probe;
     offer.keep = keep;
-    if (drr) begin
+    if (drr || keep) begin
       offer.allowance = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
+      offer.max_units = {conf.max_words, FracW'(0)};
+    end
+    if (drr) begin
       offer.rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
       offer.need = (sched.min_grant > state.grant) ? sched.min_grant - state.grant : '0;
+      offer.stop_at_max = rem_max < rem_demand;
+    end
+    if (keep) begin
+      offer.stop_at_max = !max_left && demand_left;
     end
     if (probe) begin
       offer.probe_words = probe_words;
@@ -83,6 +91,12 @@ module olv_sp_stage
   assert property (@(posedge clk) disable iff (!rst_n) known |-> $onehot0(
       {offer.eligible, offer.probe, offer.keep}
   ));
+
+  // A whole grant that stops the slot at its maximum leaves demand behind
+  olv_sp_stage_stop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.stop_at_max |-> (offer.eligible || offer.keep) && rem_demand > rem_max
+        && offer.max_units == {conf.max_words, FracW'(0)});
 
   olv_sp_stage_probe_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,7 +116,7 @@ module olv_sp_stage
 
   olv_sp_stage_allowance_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && valid && offer.eligible |->
+    known && valid && (offer.eligible || offer.keep) |->
         (turn ? offer.allowance == state.deficit
             : full_sum[DeficitW] ? offer.allowance == '1
             : offer.allowance == full_sum[DeficitW-1:0]));

@@ -737,13 +737,16 @@ module olv_sweep_charge
   olv_sweep_charge_room_falls_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(fixed_start) |-> room <= $past(room));
 
-  // A cut leaves less than the minimum grant unused behind the extras, and a held slot
-  // allocates nothing
+  // A cut takes the room to 0, a slot is passed by only when less than its extras and the minimum
+  // grant is left, and a held slot allocates nothing
   olv_sweep_charge_cut_left_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && mode == SweepSurplus && surplus_grant.cut |=> (ExtrasW + 1)'(room) <= $past(
-      cut_bound
-  ));
+      fire && mode == SweepSurplus && surplus_grant.cut |=> room == '0);
+
+  olv_sweep_charge_unfit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mode == SweepSurplus && surplus_grant.unfit |-> !alloc && !link && !post_d.again
+          && (ExtrasW + 1)'(room) < cut_bound && post_d.state.deficit == surplus_q.allowance);
 
   olv_sweep_charge_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

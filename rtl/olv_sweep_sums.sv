@@ -5,8 +5,9 @@
 // deficit alone after a round, since only a slot that passes at any quantum has its extras set
 // aside for the next one. The flags that count an ONU's burst overhead into E and E_L once per
 // sweep live in the ONU word, so the slot's ONU write leaves them there, and a short history of
-// the last flags written covers the slots whose ONU read went out before those writes. Once the state write is granted the slot is registered and added to
-// the weight sum, the deficit sum, the level sums and the extras.
+// the last flags written covers the slots whose ONU read went out before those writes. Once the
+// state write is granted the slot is registered and added to the weight sum, its count, the
+// deficit sum, the level sums and the extras.
 
 module olv_sweep_sums
   import olv_pkg::*;
@@ -52,6 +53,7 @@ module olv_sweep_sums
 
     // Sums of the sweep
     output logic [ WeightSumW-1:0] weight_sum,
+    output logic [        SlotW:0] open_count,
     output logic [      WordW-1:0] pending_extras,
     output logic [DeficitSumW-1:0] deficit_sum,
     output logic [LevelWordsW-1:0] level_words,
@@ -110,6 +112,7 @@ module olv_sweep_sums
 
   // Sums
   logic         [  WeightSumW-1:0] weight_total;
+  logic         [         SlotW:0] count_total;
   logic         [ DeficitSumW-1:0] deficit_total;
   logic         [ LevelWordsW-1:0] level_total;
   logic         [  WeightSumW-1:0] level_weight_total;
@@ -211,16 +214,19 @@ module olv_sweep_sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_total       <= '0;
+      count_total        <= '0;
       deficit_total      <= '0;
       level_total        <= '0;
       level_weight_total <= '0;
     end else if (start) begin
       weight_total       <= '0;
+      count_total        <= '0;
       deficit_total      <= '0;
       level_total        <= '0;
       level_weight_total <= '0;
     end else if (tested_valid && tested_q.joins) begin
       weight_total <= weight_total + WeightSumW'(tested_q.weight);
+      count_total  <= count_total + (SlotW + 1)'(1);
       if (tested_q.assured) begin
         deficit_total <= deficit_total + DeficitSumW'(tested_q.deficit);
         if (tested_q.pass) begin
@@ -258,6 +264,7 @@ module olv_sweep_sums
 
   // A cut round reports no weight, so that no further round runs
   assign weight_sum = round_cut ? '0 : weight_total;
+  assign open_count = count_total;
   assign pending_extras = extras_total;
   assign deficit_sum = deficit_total;
   assign level_words = level_total;
@@ -336,6 +343,11 @@ module olv_sweep_sums
   olv_sweep_sums_open_only_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       visit_take && tested_d.joins |-> visit_conf.weight != '0 && rem_least != '0);
+
+  // Every slot in W counts once in n, and a sweep sees each slot once
+  olv_sweep_sums_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(count_total) <= Config.num_tcont && 32'(count_total) <= 32'(weight_total));
 
   olv_sweep_sums_level_open_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(

@@ -28,6 +28,7 @@ package sp_ref;
     int unsigned deficit;
     bit          joins;
     bit          cut;
+    bit          unfit;
   } visit_t;
 
   function automatic longint unsigned saturate(input longint unsigned value);
@@ -105,37 +106,56 @@ package sp_ref;
       return result;
     end
 
-    // A slot that its demand or maximum has stopped keeps what it is owed, unless its weight is 0
+    allowance = open_turn ? longint'(slot.deficit) :
+        allowance_at(slot.deficit, slot.weight, quantum);
+
+    // A slot stopped at its maximum with demand left gathers up to one more maximum. Any other
+    // stopped slot keeps what it is owed, unless its weight is 0.
     if (!open_for_surplus(slot)) begin
-      result.deficit = (slot.weight == 0) ? 0 : slot.deficit;
+      if (slot.weight == 0) result.deficit = 0;
+      else if (maximum_left(slot) == 0 && demand_left(slot) > 0)
+        result.deficit = int'(least(allowance, 256 * longint'(slot.maximum)));
+      else result.deficit = slot.deficit;
       return result;
     end
 
     result.open = 1;
-    allowance = open_turn ? longint'(slot.deficit) :
-        allowance_at(slot.deficit, slot.weight, quantum);
     result.allowance = int'(allowance);
     words = candidate(slot, allowance);
 
     if (!passes(slot, words, min_grant)) begin
       result.held = 1;
-      grant = 0;
-    end else if (words + extras <= room) begin
+      result.deficit = int'(allowance);
+      result.joins = 1;
+      return result;
+    end
+    if (words + extras <= room) begin
       grant = words;
     end else begin
-      result.cut = 1;
       grant = (room < extras) ? 0 : room - extras;
       if (longint'(slot.words) + grant < min_grant) grant = 0;
+
+      // No record fits in what is left: passed by with the allowance, out of the next sums
+      if (grant == 0) begin
+        result.unfit   = 1;
+        result.deficit = int'(allowance);
+        return result;
+      end
+      result.cut = 1;
     end
-    result.alloc = grant > 0;
+    result.alloc = 1;
     result.data = int'(grant);
 
-    // A grant of the whole remaining demand or maximum clears the deficit once the record meets G,
-    // and below G keeps up to one more such grant
+    // A whole grant of the maximum with demand left keeps up to one more maximum. One of the
+    // demand clears the deficit once the record meets G, and below G keeps up to one more such
+    // grant.
     rest = allowance - 256 * grant;
-    whole = grant == demand_left(slot) || grant == maximum_left(slot);
-    if (whole && longint'(slot.words) + grant >= min_grant) rest = 0;
-    else if (whole && rest > 256 * grant) rest = 256 * grant;
+    if (grant == maximum_left(slot) && demand_left(slot) > grant) begin
+      rest = least(rest, 256 * longint'(slot.maximum));
+    end else if (grant == demand_left(slot)) begin
+      whole = longint'(slot.words) + grant >= min_grant;
+      rest  = whole ? 0 : least(rest, 256 * grant);
+    end
     result.deficit = int'(rest);
     result.joins   = demand_left(slot) > grant && maximum_left(slot) > grant;
     return result;
@@ -195,12 +215,12 @@ package sp_ref;
     return open_for_surplus(slot) && passes(slot, candidate(slot, slot.deficit), min_grant);
   endfunction
 
-  // Quantum of every fresh round after the first
-  function automatic longint unsigned later_quantum(input longint unsigned room,
-                                                    input longint unsigned extras,
-                                                    input longint unsigned weight_sum);
-    if (weight_sum == 0 || extras >= room) return 0;
-    return saturate(256 * (room - extras) / weight_sum);
+  // Quantum of every fresh round after the first, with a word for each slot counted in W
+  function automatic longint unsigned later_quantum(
+      input longint unsigned room, input longint unsigned extras, input longint unsigned weight_sum,
+      input longint unsigned count);
+    if (weight_sum == 0 || extras >= room + count) return 0;
+    return saturate(256 * (room + count - extras) / weight_sum);
   endfunction
 
   // Max-min fair split of a total among slots with weights and caps (water filling): every slot

@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned NumTcont = 16;
   localparam int unsigned NumOnu = 4;
   localparam int unsigned FrameWords = 4000;
-  localparam int unsigned MaxRounds = 4;
+  localparam int unsigned MaxRounds = 5;
   localparam int unsigned RoundPasses = 3000;
   localparam int unsigned PopulationPasses = 40;
   localparam int unsigned SizePasses = 4000;
@@ -65,6 +65,7 @@ module tb;
     longint unsigned room;
     longint unsigned extras;
     longint unsigned weight;
+    longint unsigned count;
     bit              stopped;
     bit              cut;
   } round_end_t;
@@ -82,6 +83,7 @@ module tb;
   logic                          sweep_done;
   logic        [      WordW-1:0] room;
   logic        [ WeightSumW-1:0] weight_sum;
+  logic        [        SlotW:0] open_count;
   logic        [      WordW-1:0] pending_extras;
   logic        [DeficitSumW-1:0] deficit_sum;
   logic        [LevelWordsW-1:0] level_words;
@@ -116,6 +118,7 @@ module tb;
       .sweep_done    (sweep_done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
       .level_words   (level_words),
@@ -185,7 +188,7 @@ module tb;
   // Figures of the run
   int unsigned     latency_worst;
   int unsigned     latency_first_worst;
-  int unsigned     round_hist             [MaxRounds+1];
+  int unsigned     round_hist             [MaxRounds+2];
   int unsigned     skipped_passes;
   int unsigned     aborted_passes;
   int unsigned     abandoned_before_fresh;
@@ -198,6 +201,7 @@ module tb;
   int unsigned     finishing_only;
   int unsigned     fresh_after_finishing;
   int unsigned     passed_visits;
+  int unsigned     unfit_visits;
   int unsigned     later_rounds           [  MaxRounds];
   int unsigned     rule_hits              [          4];
 
@@ -299,6 +303,7 @@ module tb;
     room = WordW'(sums.room);
     pending_extras = WordW'(sums.extras);
     weight_sum = WeightSumW'(sums.weight);
+    open_count = (SlotW + 1)'($urandom);
     deficit_sum = DeficitSumW'(sums.deficit_sum);
     level_words = LevelWordsW'(sums.level_words);
     level_weight = WeightSumW'(sums.level_weight);
@@ -308,10 +313,12 @@ module tb;
 
   // Sums of a round sweep: the level sums are 0 after it
   function automatic void hold_round(input longint unsigned room_words,
-                                     input longint unsigned extras, input longint unsigned weight);
+                                     input longint unsigned extras, input longint unsigned weight,
+                                     input longint unsigned count);
     room = WordW'(room_words);
     pending_extras = WordW'(extras);
     weight_sum = WeightSumW'(weight);
+    open_count = (SlotW + 1)'(count);
     deficit_sum = '0;
     level_words = '0;
     level_weight = '0;
@@ -323,6 +330,7 @@ module tb;
     room = WordW'($urandom);
     pending_extras = WordW'($urandom);
     weight_sum = WeightSumW'($urandom);
+    open_count = (SlotW + 1)'($urandom);
     deficit_sum = DeficitSumW'({$urandom, $urandom});
     level_words = LevelWordsW'($urandom);
     level_weight = WeightSumW'($urandom);
@@ -618,7 +626,9 @@ module tb;
     int unsigned extras;
     longint unsigned next_weight;
     longint unsigned next_extras;
+    longint unsigned next_count;
     bit open_turn;
+    bit unfit;
     bit drained;
     slot_t view;
     visit_t outcome;
@@ -628,6 +638,7 @@ module tb;
     start = finish_round ? m_pointer : 0;
     next_weight = 0;
     next_extras = 0;
+    next_count = 0;
     foreach (onu_counted[onu]) onu_counted[onu] = 0;
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       if (aborted) break;
@@ -636,7 +647,8 @@ module tb;
         break;
       end
 
-      view = view_of(slot);
+      view  = view_of(slot);
+      unfit = 0;
       if (slot < start) begin
         passed_visits++;
       end else begin
@@ -654,6 +666,11 @@ module tb;
             extras
         );
         if (outcome.held) held_visits++;
+        unfit = outcome.unfit;
+        if (unfit) begin
+          unfit_visits++;
+          if (min_grant + extras > cut_leaves) cut_leaves = min_grant + extras;
+        end
         if (outcome.alloc) begin
           charge(slot, outcome.data);
           if (outcome.open) tc_surplus[slot] += outcome.data;
@@ -670,17 +687,17 @@ module tb;
           resume_moves++;
         end
         result.cut = outcome.cut;
-        if (outcome.cut) cut_leaves = min_grant + extras;
 
         // The rounds end the moment a whole grant brings the room to 0
         drained = outcome.open && outcome.alloc && !outcome.cut && model_room == 0;
         view = view_of(slot);
       end
 
-      // Sums for the next round: W over the slots still open, E over those whose candidate on
-      // their deficit alone passes the minimum-grant test
-      if (!result.cut && open_for_surplus(view)) begin
+      // Sums for the next round: W and n over the slots still open but one passed by for want of
+      // room, E over those whose candidate on their deficit alone passes the minimum-grant test
+      if (!result.cut && !unfit && open_for_surplus(view)) begin
         next_weight += view.weight;
+        next_count++;
         if (owes_next_round(view, min_grant)) begin
           next_extras =
               add_word(next_extras, owed_extras(slot, onu_open[tc_onu[slot]], onu_counted));
@@ -690,6 +707,7 @@ module tb;
       // A cut ends the rounds, which the sweep reports as a weight sum of 0
       room = WordW'(model_room);
       weight_sum = result.cut ? '0 : WeightSumW'(next_weight);
+      open_count = (SlotW + 1)'(next_count);
       pending_extras = WordW'(next_extras);
       if (slot >= start) repeat ($urandom_range(1, 2)) tick();
       if (result.cut) begin
@@ -699,6 +717,7 @@ module tb;
     end
     result.room   = model_room;
     result.weight = result.cut ? 0 : next_weight;
+    result.count  = next_count;
     result.extras = next_extras;
     model_weight  = result.weight;
     model_extras  = result.extras;
@@ -801,6 +820,7 @@ module tb;
       end
     endcase
     plan.extras = pick_extras(plan.room);
+    plan.count = ($urandom_range(3) == 0) ? NumTcont : $urandom_range(NumTcont);
     plan.stopped = (plan.room == 0 || plan.weight == 0) && $urandom_range(1) != 0;
     plan.cut = plan.stopped && $urandom_range(1) != 0;
     return plan;
@@ -870,8 +890,10 @@ module tb;
     bit fresh_seen;
     bit skipped;
     bit more;
+    int unsigned fresh_rounds;
 
     seen_round_start = 0;
+    cut_leaves = 0;
     seen_done = 0;
     seen_quantum = 0;
     seen_quantum_first = 0;
@@ -903,6 +925,7 @@ module tb;
     tick();
 
     rounds = 0;
+    fresh_rounds = 0;
     fresh_seen = 0;
     skipped = sums.shortfall || sums.room == 0;
     if (skipped) begin
@@ -922,13 +945,16 @@ module tb;
         probe_round  = !finish_round && !fresh_seen;
         if (finish_round) expect_quantum = m_saved;
         else if (probe_round) expect_quantum = sized_first;
-        else expect_quantum = later_quantum(outcome.room, outcome.extras, outcome.weight);
+        else
+          expect_quantum = later_quantum(
+              outcome.room, outcome.extras, outcome.weight, outcome.count
+          );
         launch_quantum = expect_quantum;
         if (expect_quantum > largest_quantum) largest_quantum = expect_quantum;
         if (finish_round) finishing_rounds++;
         if (probe_round && pass_unfinished) fresh_after_finishing++;
         if (probe_round) rule_hits[rule]++;
-        if (rounds > 0) later_rounds[rounds]++;
+        if (!finish_round && fresh_rounds > 0) later_rounds[fresh_rounds]++;
 
         wait_for(seen_round_start, rounds + 1, StartWatchdog, "round start");
         if (aborted) break;
@@ -948,6 +974,7 @@ module tb;
         end
         if (probe_round) first_quantum = expect_quantum;
         if (!finish_round) fresh_seen = 1;
+        if (!finish_round) fresh_rounds++;
 
         // The sweep of the round, then what it leaves
         if (behavioural) begin
@@ -970,7 +997,7 @@ module tb;
           errors++;
           $error("round %0d: level %0d, expected %0d", rounds, level, m_level);
         end
-        hold_round(outcome.room, outcome.extras, outcome.weight);
+        hold_round(outcome.room, outcome.extras, outcome.weight, outcome.count);
         round_stopped = outcome.stopped;
         sweep_done = 1'b1;
         m_unfinished = outcome.stopped;
@@ -980,7 +1007,8 @@ module tb;
         if (outcome.cut) cut_passes++;
         else if (outcome.stopped || outcome.room == 0) drained_passes++;
         ran_out = outcome.cut || outcome.room == 0;
-        more = !outcome.stopped && outcome.room > 0 && outcome.weight > 0 && rounds < MaxRounds;
+        more = !outcome.stopped && outcome.room > 0 && outcome.weight > 0 &&
+            fresh_rounds < MaxRounds;
       end
       if (!aborted) wait_for(seen_done, 1, StartWatchdog, "done");
       if (!aborted) begin
@@ -1056,13 +1084,15 @@ module tb;
     foreach (round_hist[count]) begin
       $display("%s: %0d rounds in %0d passes", label, count, round_hist[count]);
     end
-    $display("%s: later rounds %0d, %0d, %0d; a round started at most %0d cycles after %s", label,
-             later_rounds[1], later_rounds[2], later_rounds[3], latency_worst, "its sizing began");
+    $display("%s: later rounds %0d, %0d, %0d, %0d; a round started at most %0d cycles after %s",
+             label, later_rounds[1], later_rounds[2], later_rounds[3], later_rounds[4],
+             latency_worst, "its sizing began");
     $display("%s: a pass's first round started at most %0d cycles after the pass start", label,
              latency_first_worst);
     if (skipped_passes == 0 || aborted_passes == 0 || cut_passes == 0 || drained_passes == 0 ||
         finishing_rounds == 0 || finishing_only == 0 || fresh_after_finishing == 0 ||
-        round_hist[1] == 0 || round_hist[MaxRounds] == 0 || later_rounds[3] == 0) begin
+        round_hist[1] == 0 || round_hist[MaxRounds] == 0 || round_hist[MaxRounds+1] == 0 ||
+        later_rounds[MaxRounds-1] == 0) begin
       errors++;
       $error("%s: some kind of pass never ran", label);
     end
@@ -1262,11 +1292,13 @@ module tb;
       surplus_pass(1, frame_sums, none, 1, first, largest, ran_out);
     end
     report_control("rounds");
-    $display("rounds: %0d open turns, %0d held visits, %0d resume moves, %0d slots passed over",
-             open_turns, held_visits, resume_moves, passed_visits);
-    if (open_turns == 0 || held_visits == 0 || passed_visits == 0) begin
+    $display("rounds: %0d open turns, %0d held visits, %0d resume moves, %0d slots passed over, %s",
+             open_turns, held_visits, resume_moves, passed_visits,
+             $sformatf("%0d passed by for want of room", unfit_visits));
+    if (open_turns == 0 || held_visits == 0 || passed_visits == 0 || unfit_visits == 0) begin
       errors++;
-      $error("rounds: no open turn, held visit or passed-over slot");
+      $error(
+          "rounds: no open turn, held visit, passed-over slot or slot passed by for want of room");
     end
   endtask
 
@@ -1328,11 +1360,11 @@ module tb;
       for (int unsigned slot = 0; slot < NumTcont; slot++) owed[frame][slot] = fair[slot];
 
       // Fill of the map
-      // A cut may leave up to G and one burst's extras. The held population has G at 100 to 300
-      // words of 4,000, so its maps that end so are checked against that bound instead.
+      // A slot passed by for want of room may leave up to G and one burst's extras. The held
+      // population has G at 100 to 300 words of 4,000, so its maps that end so are checked
+      // against that bound instead.
       fill = 1.0 - real'(model_room) / real'(FrameWords - frame_prefix - frame_overhead);
-      if (frame > 0 && fill < 0.99 && kind == PopHeld && ran_out && m_turn_open &&
-          model_room < cut_leaves) begin
+      if (frame > 0 && fill < 0.99 && kind == PopHeld && model_room < cut_leaves) begin
         cut_excused++;
       end else if (frame > 0 && fill < worst_fill) begin
         worst_fill = fill;
@@ -1386,7 +1418,7 @@ module tb;
              worst_start, worst_start + FairFrames - 1);
     $display("fairness %s:   %0.1f words off a share of %0.1f; worst fill %0.2f%%, %0d %s", label,
              worst_words, worst_share, 100.0 * worst_fill, cut_excused,
-             "maps ended by a cut that left less than G and one burst's extras");
+             "maps left less than G and the extras of a slot passed by for want of room");
   endtask
 
   task automatic run_fair();
@@ -1418,7 +1450,7 @@ module tb;
     phase_start = 1'b0;
     abandon = 1'b0;
     sweep_done = 1'b0;
-    hold_round(0, 0, 0);
+    hold_round(0, 0, 0, 0);
     round_stopped = 1'b0;
     shortfall = 1'b0;
     resume_valid = 1'b0;
@@ -1449,6 +1481,7 @@ module tb;
     finishing_only = 0;
     fresh_after_finishing = 0;
     passed_visits = 0;
+    unfit_visits = 0;
     foreach (round_hist[index]) round_hist[index] = 0;
     foreach (later_rounds[index]) later_rounds[index] = 0;
     foreach (rule_hits[index]) rule_hits[index] = 0;

@@ -32,7 +32,7 @@ module tb;
       hint_depth: 2,
       quiet_depth: 4,
       ploam_depth: 8,
-      max_rounds: 4,
+      max_rounds: 5,
       build: Build
   };
 
@@ -118,6 +118,7 @@ module tb;
   logic                                    done;
   logic       [      WordW-1:0]            room;
   logic       [ WeightSumW-1:0]            weight_sum;
+  logic       [        SlotW:0]            open_count;
   logic       [      WordW-1:0]            pending_extras;
   logic       [DeficitSumW-1:0]            deficit_sum;
   logic       [LevelWordsW-1:0]            level_words;
@@ -211,6 +212,7 @@ module tb;
       .done          (done),
       .room          (room),
       .weight_sum    (weight_sum),
+      .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
       .level_words   (level_words),
@@ -431,7 +433,7 @@ module tb;
     int held;
     int held_passed;
     int cut_grants;
-    int cut_empty;
+    int unfit;
     int cut_on_record;
     int probe_drains;
     int level_passing;
@@ -454,6 +456,7 @@ module tb;
   // Model of the allocation rules, written from the specification
   int      m_room;
   int      m_weight;
+  int      m_count;
   int      m_extras;
   longint  m_deficit_sum;
   longint  m_level_words;
@@ -722,6 +725,7 @@ module tb;
     m_room = max2(FrameWords - int'(prefix), 0);
     m_shortfall = 1'b0;
     m_weight = 0;
+    m_count = 0;
     for (int onu = 0; onu < NumOnu; onu++) begin
       m_open[onu] = 1'b0;
       m_fixed_open[onu] = 1'b0;
@@ -760,6 +764,7 @@ module tb;
     lane = (int'(pass_ctx.frame) + 1) % 4;
     target = (int'(pass_ctx.frame) + 1) % 256;
     m_weight = 0;
+    m_count = 0;
     clear_extras();
     for (int slot = 0; slot < NumTcont; slot++) begin
       hint_rec_t hint;
@@ -816,6 +821,7 @@ module tb;
     bit              finish_side;
     view = view_of(slot);
     m_weight += int'(view.weight);
+    m_count++;
     join_extras(slot, 1'b0);
     m_deficit_sum += longint'(view.deficit);
     finish_side = m_unfinished && slot >= m_resume && !(slot == m_resume && m_turn_open);
@@ -838,19 +844,21 @@ module tb;
   // One surplus round at one quantum; false when the room stopped it before its last slot (a
   // cut, or no room left), which ends the surplus rounds and leaves the round unfinished. A
   // finishing round passes over the slots below the resume pointer. The round also gathers the
-  // sums of the next one: W over the slots still open, and E over those of them whose candidate
-  // on their deficit alone passes the minimum-grant test. The rounds end the moment a whole grant
-  // or a probe brings the room to 0.
+  // sums of the next one: W and n over the slots still open but those passed by for want of room,
+  // and E over those of them whose candidate on their deficit alone passes the minimum-grant test.
+  // The rounds end the moment a grant or a probe brings the room to 0.
   function automatic bit model_round(input bit probe_round, input bit finish_round,
                                      input longint unsigned round_quantum);
     bit turn;
     bit drained;
     int first;
     int next_weight;
+    int next_count;
     int min_grant;
     drained = 1'b0;
     first = finish_round ? m_resume : 0;
     next_weight = 0;
+    next_count = 0;
     min_grant = int'(sched.min_grant);
     turn = m_turn_open && finish_round;
     m_turn_open = 1'b0;
@@ -859,12 +867,15 @@ module tb;
       slot_t  view;
       visit_t result;
       bit     open_turn;
+      bit     unfit;
       if (drained) begin
         reach.early_ends++;
         m_weight = next_weight;
+        m_count  = next_count;
         return 1'b0;
       end
-      view = view_of(slot);
+      view  = view_of(slot);
+      unfit = 1'b0;
 
       if (slot < first) begin
         reach.passed_slots++;
@@ -885,7 +896,8 @@ module tb;
         if (result.held) reach.held++;
         if (open_turn && result.open) reach.open_turns++;
         if (result.cut && result.alloc) reach.cut_grants++;
-        if (result.cut && !result.alloc) reach.cut_empty++;
+        unfit = result.unfit;
+        if (unfit) reach.unfit++;
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
@@ -901,13 +913,15 @@ module tb;
           reach.cuts++;
           m_turn_open = 1'b1;
           m_weight = 0;
+          m_count = next_count;
           return 1'b0;
         end
       end
 
       view = view_of(slot);
-      if (sp_ref::open_for_surplus(view)) begin
+      if (sp_ref::open_for_surplus(view) && !unfit) begin
         next_weight += int'(view.weight);
+        next_count++;
         if (sp_ref::owes_next_round(view, min_grant)) begin
           if (!view.allocated) reach.extras_held++;
           join_extras(slot, slot < first);
@@ -915,6 +929,7 @@ module tb;
       end
     end
     m_weight = next_weight;
+    m_count  = next_count;
     return 1'b1;
   endfunction
 
@@ -1104,6 +1119,10 @@ module tb;
       errors++;
       $error("%s: weight sum %0d, expected %0d", what, weight_sum, m_weight);
     end
+    if (with_weight && int'(open_count) != m_count) begin
+      errors++;
+      $error("%s: open count %0d, expected %0d", what, open_count, m_count);
+    end
     if (with_weight && int'(pending_extras) != m_extras) begin
       errors++;
       $error("%s: pending extras %0d, expected %0d", what, pending_extras, m_extras);
@@ -1123,6 +1142,7 @@ module tb;
   bit started;
   bit start_turn;
   bit fresh_seen;
+  int fresh_rounds;
   int m_assured_room;
   int rule_hits[4];
   int steady_left[$];
@@ -1249,6 +1269,7 @@ module tb;
   task automatic run_pass(input string name);
     bit timed;
     longint unsigned sized_first;
+    sp_ref::first_rule_e sized_rule;
     timed = (stall_percent == 0 && intake_percent == 0);
 
     drive_level();
@@ -1273,9 +1294,14 @@ module tb;
     );
     m_assured_room = m_room;
 
+    // The case is taken at the level the sums were gathered at, before a finishing round moves it
+    sized_rule =
+        sp_ref::first_rule(m_level, m_assured_room, m_level_words, m_level_weight, m_level_extras);
+
     if (m_shortfall || m_room == 0) return;
-    fresh_seen = 1'b0;
-    for (int round_index = 0; round_index < Config.max_rounds; round_index++) begin
+    fresh_seen   = 1'b0;
+    fresh_rounds = 0;
+    for (int round_index = 0; fresh_rounds < Config.max_rounds; round_index++) begin
       longint unsigned round_quantum;
       int              first;
       bit              whole;
@@ -1290,15 +1316,15 @@ module tb;
       if (round_index > 0) reach.later_rounds++;
       if (finish_round) reach.finishing_rounds++;
       else fresh_seen = 1'b1;
+      if (!finish_round) fresh_rounds++;
       clear_seen();
       if (finish_round) round_quantum = m_saved_quantum;
       else if (probe_round) round_quantum = sized_first;
-      else round_quantum = sp_ref::later_quantum(m_room, m_extras, m_weight);
+      else round_quantum = sp_ref::later_quantum(m_room, m_extras, m_weight, m_count);
       if (!finish_round && !craft_steady && chance(15)) round_quantum = odd_quantum();
       if (probe_round && craft_record) round_quantum = sp_ref::UnitMax;
       if (probe_round) begin
-        rule_hits[sp_ref::first_rule(m_level, m_assured_room, m_level_words, m_level_weight,
-                                     m_level_extras)]++;
+        rule_hits[sized_rule]++;
       end
       if (!finish_round) begin
         if (m_extras > m_room) reach.extras_over_room++;
@@ -1308,6 +1334,7 @@ module tb;
       // The round start sets the level, marks the round unfinished and closes the turn
       m_saved_quantum = round_quantum;
       m_level = (round_index == 0) ? round_quantum : sp_ref::saturate(m_level + round_quantum);
+
       first = m_resume;
       start_turn = m_turn_open;
       m_unfinished = 1'b1;
@@ -1752,9 +1779,10 @@ module tb;
              reach.shortfalls, reach.rounds, reach.later_rounds, reach.early_ends, reach.cuts);
     $display("reached: %0d surplus grants right behind one to the same ONU, %0d open turns served",
              reach.back_to_back, reach.open_turns);
-    $display("reached: %0d held visits, %0d cuts with a grant, %0d without, %0d held slots %s",
-             reach.held, reach.cut_grants, reach.cut_empty, reach.extras_held,
-             "owing extras to the next round");
+    $display(
+        "reached: %0d held visits, %0d cuts, %0d passed by for want of room, %0d held slots %s",
+        reach.held, reach.cut_grants, reach.unfit, reach.extras_held,
+        "owing extras to the next round");
     $display("reached: %0d cuts below G granted on a record of at least G, %0d probes %s",
              reach.cut_on_record, reach.probe_drains, "that took the last of the room");
     $display("reached: at the level, %0d candidates pass, %0d slots fall short, %0d %s, %0d %s",
@@ -1788,7 +1816,7 @@ module tb;
       $error("sweep_steady missed a scenario");
     end
     if (test == "sweep_tight" && (reach.shortfalls == 0 || reach.cuts == 0 ||
-        reach.cut_grants == 0 || reach.cut_empty == 0 || reach.level_open_turns == 0 ||
+        reach.cut_grants == 0 || reach.unfit == 0 || reach.level_open_turns == 0 ||
         reach.cut_on_record == 0 ||
         reach.finishing_rounds == 0 || reach.passed_slots == 0 || reach.extras_over_room == 0))
     begin
