@@ -75,14 +75,14 @@ A rough budget for the worst frame at full size, in cycles:
      - 2,048
    * - fixed and assured sweeps
      - 4,096
-   * - four surplus rounds and their divisions
-     - 8,300
+   * - a finishing round, five fresh rounds and their divisions
+     - 12,450
    * - pack, two cycles per record plus ONU fetches
      - 2,400
    * - intake stealing cycles, one per allocation
      - 1,024
    * - total
-     - about 18,000
+     - about 22,100
 
 The measured figure is in the README.
 
@@ -196,9 +196,9 @@ to the sums.
    * - Sum
      - Slots counted
      - Sweeps
-   * - W, weight sum
-     - every slot open after its visit
-     - assured and rounds
+   * - W, weight sum, and n, its count of slots
+     - every slot open after its visit, except one passed by for want of room
+     - assured and rounds (n is used after a round only)
    * - E, pending extras
      - every open slot in the assured sweep, and the open slots whose candidate passes after a
        round
@@ -229,7 +229,8 @@ Which ONUs E and E_L have already counted in this sweep is kept in the ONU word 
 256-bit flip-flop vectors with their decoders and 256-way read selects. The word has room beside
 the list heads, and the flags only matter while the ONU's burst is closed, when the list heads mean
 nothing. Every sweep of a map has its own tag: 0 for the fixed sweep, 1 for the assured sweep and
-one more for each round, at most five in all. A 3-bit ``counted_sweep`` equal to the running tag
+one more for each round, of which a pass runs at most six (a finishing round and five fresh ones),
+so the tags reach 7. A 3-bit ``counted_sweep`` equal to the running tag
 says that E has counted the ONU in this sweep, and ``counted_level`` that E_L has too.
 
 .. list-table::
@@ -269,7 +270,9 @@ that gives one bit per cycle. The sums that the sizing needs stay in the sweep e
 from the end of one sweep until the next round starts, so ``olv_sp`` reads them there instead of
 copying them (the sums are listed under `Sums for the next round`_). In the first cycle it picks
 the case and registers it, in the second it loads the divider, and a round starts 29 cycles after
-the sweep before it. A later round takes floor(256(R - E) / W).
+the sweep before it. A later round takes floor(256(R - E + n) / W), where n is the count of slots
+in W that the sums keep beside W. Its dividend can pass 24 bits, so the divider gets 25 and the
+quotient saturates on overflow.
 
 The first fresh round of a pass is sized from the assured sweep's sums, and this happens before a
 finishing round runs, because the finishing round's sweep clears them. Its quantum then waits in a
@@ -297,8 +300,23 @@ rounds starts with a finishing round, at the saved quantum as it is, once the fi
 has been sized. That sweep still reads every slot from 0. It passes over the slots below the
 resume pointer (no grant, no deficit change) but counts them in the next weight sum, and it serves
 the open turn at the pointer. Fresh rounds then start from slot 0, and only the first of them
-offers probes and sets QUANTUM. A round is counted as unfinished from its launch until the sweep
-reports that it reached slot N-1, so a round cut off by an abandon is finished in the next pass.
+offers probes and sets QUANTUM. The round counter counts fresh rounds only, up to ``max_rounds``
+(5), so a finishing round that grants little costs no fresh round, and the level is set by
+whichever round a pass starts with. A round is counted as unfinished from its launch until the
+sweep reports that it reached slot N-1, so a round cut off by an abandon is finished in the next
+pass.
+
+The grant step has four outcomes for an open slot: held below G, granted whole, cut to the rest of
+the room, or passed by when not even a record of G (or the whole remainder) fits after the extras.
+A passed-by slot writes its allowance back like a held one, moves no pointer and clears its
+``again`` bit, so the sums leave it out of the next W, n and E. The room only falls within a pass,
+so such a slot could not be served by a later round of it anyway, and keeping its weight and
+extras in the next quantum would shrink that quantum for the slots that can use it. A cut
+always takes the room to 0, so the rounds end at a cut exactly when they run out of room.
+
+A slot stopped by its maximum with demand left keeps gathering. The stage offers it the same
+allowance as an open slot, and the grant step writes back the lesser of that and 256M. A whole
+grant of the maximum with demand left takes the same bound on what is left of its allowance.
 
 We got here in five steps, each forced by a failing test. One quantum per pass, sized from the
 frame, filled half the frame when most of the weight was capped at low maxima (overload_mixed).
@@ -311,7 +329,13 @@ the minimum grant, so with weights of 1 to 16 and low maxima one round spanned s
 (fairness_mixed), and four rounds from zero did not find the level under maxima nested in four
 groups (overload_nested). So the quantum became fractional and is never raised, a grant below the
 minimum waits in the deficit, and the first fresh round starts from the level of the pass before.
-The measured deviations are in the README and the known issues.
+Three more changes came from cases at the ports. A slot whose burst could not fit was cut with
+nothing granted and stopped the rounds in every later pass, so such a slot is now passed by. A
+T-CONT with a maximum just above G and a share just below it lost what it had gathered, so a slot
+stopped at its maximum keeps gathering up to one more maximum. Weight-1 populations left room idle
+when a later quantum was below a word, so a later round now rounds up by a word a slot, and a
+finishing round no longer uses up a fresh round. The measured deviations are in the README and the
+known issues.
 
 Packer and emitter
 ------------------

@@ -6,8 +6,9 @@ the plan, and who worked concrete cases through it. A second set of cases came l
 reading of the plan against the requirements. Each case below held against the plan; the fix is
 in the specification and the RTL, and the last column names the test or run that covers it. The
 later rows come from a code review of the first release and from the tests written for it. The
-last eight come from the review of the surplus redesign of release 1.1 (the first five) and from
-the tests that measured it. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
+eight rows after them come from the review of the surplus redesign of release 1.1 (the first
+five) and from the tests that measured it, and the last three from cases found at the ports of
+release 1.1. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
@@ -270,3 +271,32 @@ The other three were gaps in the specification, which now settles them.
      - A later round sets extras aside only for T-CONTs whose deficit alone passes the minimum
        grant; a burst that a held T-CONT opens is paid from the room, with a cut if it runs out.
      - ``surplus_record 2``, ``surplus_bursts``
+   * - A T-CONT whose burst needs 361 extra words, with 376 words left after the fixed grants, was
+       cut with a grant of 0. The rounds ended at it and every later pass's finishing round
+       resumed there, so a T-CONT after it on an open burst got nothing and the room stayed idle.
+       With a minimum grant above the frame no map granted anything from the third on.
+     - high
+     - A slot whose least passing record does not fit in the room left is passed by: it keeps its
+       allowance, the resume pointer stays, the round goes on, and the slot sits out the next
+       round's W, n and E. A cut always grants the rest of the room.
+     - ``surplus_unfit``, ``surplus_unfit_large``, ``sweep_tight`` unit test
+   * - A T-CONT of weight 4 with a maximum of 17 and a share of 15.4 words a frame (G = 16) took
+       its maximum every second frame, which cleared its deficit, and gathered none of the later
+       rounds' quanta in the frames it reached its maximum: 544 words against a share of 987
+       over 64 frames, 27.7 quanta off (32 with weights 1 to 16 and low maxima).
+     - high
+     - A whole grant of the remaining maximum with demand left keeps the rest of the allowance up
+       to one more maximum, and a slot stopped there gathers its quantum on every later visit up
+       to the same bound.
+     - ``fairness_near_grant`` (and with ``+mixed``), ``sweep_steady`` unit test
+   * - Weight-1 T-CONTs under steady overload: a finishing round at 0.56 words granted nothing but
+       took one of the four rounds, the first fresh round stepped below the level, and later
+       rounds of a fraction of a word left every slot short of its next word because the
+       deficits carried equal fractions. Every third map filled about 98.7%.
+     - high
+     - A later round divides 256(R - E + n) by W, n the slots in W, so every slot can round up by
+       a word and the room runs out within the round. The finishing round does not count among
+       the fresh rounds, of which five may run, which also finds the level of maxima nested in
+       five groups in the first map after reset.
+     - ``overload_steady``, ``overload_nested`` and ``surplus_level`` first maps, ``sweep_steady``
+       unit test

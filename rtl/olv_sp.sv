@@ -431,6 +431,10 @@ module olv_sp
     end
   end
 
+  // Fresh rounds started so far in the pass
+  logic [PassRoundW-1:0] fresh_rounds;
+  assign fresh_rounds = pass_rounds_q - PassRoundW'(pass_unfinished_q && pass_rounds_q != '0);
+
   assign sizing = state_q == StSize || state_q == StStart || state_q == StDivide;
   assign first_fresh_start = round_start && !finishing && pass_rounds_q == PassRoundW'(
       pass_unfinished_q);
@@ -501,16 +505,18 @@ module olv_sp
     end
   end
 
+  // A finishing round and max_rounds fresh ones must leave every sweep of a map its own tag
   olv_sp_rounds_config_a :
-  assert property (@(posedge clk) Config.max_rounds >= 1 && Config.max_rounds <= 7);
+  assert property (@(posedge clk)
+      Config.max_rounds >= 1 && Config.max_rounds + 3 <= (1 << SweepTagW));
 
   olv_sp_round_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> phase == PhSurplus);
 
   olv_sp_round_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      round_start |-> pass_rounds_q < PassRoundW'(Config.max_rounds) + PassRoundW'(pass_unfinished_q)
-          && (finishing || round_q == RoundW'(pass_rounds_q - PassRoundW'(pass_unfinished_q))));
+      round_start |-> (finishing ? pass_rounds_q == '0
+          : fresh_rounds < PassRoundW'(Config.max_rounds) && round_q == RoundW'(fresh_rounds)));
 
   // A finishing round is the first of its pass and starts at the resume pointer with the quantum
   // of the unfinished round, whatever the minimum grant
@@ -637,7 +643,7 @@ module olv_sp
 
   olv_sp_done_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> pass_rounds_q <= PassRoundW'(Config.max_rounds) + PassRoundW'(pass_unfinished_q));
+      done |-> fresh_rounds <= PassRoundW'(Config.max_rounds));
 
   olv_sp_resume_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -151,7 +151,8 @@ module olv_sp_grant
 
   olv_sp_grant_whole_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !grant.cut && !grant.held && !grant.unfit |-> grant.data == fit_q.want);
+    known && offer.eligible && !grant.cut && !grant.held && !grant.unfit |->
+        grant.data == fit_q.want);
 
   // A cut grants all that is left after the extras. A slot is passed by only when no record of
   // it fits there, and keeps its allowance.

@@ -434,6 +434,7 @@ module tb;
     int held_passed;
     int cut_grants;
     int unfit;
+    int gathered;
     int cut_on_record;
     int probe_drains;
     int level_passing;
@@ -898,6 +899,13 @@ module tb;
         if (result.cut && result.alloc) reach.cut_grants++;
         unfit = result.unfit;
         if (unfit) reach.unfit++;
+        if (!result.open && !result.probe && view.weight > 0 && sp_ref::maximum_left(
+                view
+            ) == 0 && sp_ref::demand_left(
+                view
+            ) > 0) begin
+          reach.gathered++;
+        end
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
@@ -1788,8 +1796,8 @@ module tb;
     $display("reached: at the level, %0d candidates pass, %0d slots fall short, %0d %s, %0d %s",
              reach.level_passing, reach.level_short, reach.level_finish_slots,
              "slots at or past the resume pointer", reach.level_open_turns, "open turns");
-    $display("reached: %0d finishing rounds, %0d slots passed over", reach.finishing_rounds,
-             reach.passed_slots);
+    $display("reached: %0d finishing rounds, %0d slots passed over, %0d %s", reach.finishing_rounds,
+             reach.passed_slots, reach.gathered, "visits gathering at the maximum");
     $display("reached: extras %0d %s, %0d %s, %0d %s, %0d %s, %0d %s, %0d %s", reach.extras_fresh,
              "fresh rounds owing extras", reach.extras_same_onu,
              "joins right behind a slot of the same closed burst", reach.extras_opened_later,
@@ -1809,7 +1817,7 @@ module tb;
     end
     $display("reached: first fresh rounds stepped up %0d, down %0d, kept at L %0d, %s %0d",
              rule_hits[0], rule_hits[1], rule_hits[2], "by the fallback", rule_hits[3]);
-    if (test == "sweep_steady" && (rule_hits[0] == 0 || rule_hits[1] == 0 ||
+    if (test == "sweep_steady" && (rule_hits[0] == 0 || rule_hits[1] == 0 || reach.gathered == 0 ||
         reach.extras_passed == 0 ||
         reach.level_finish_slots == 0 || reach.level_short == 0 || reach.later_rounds == 0)) begin
       errors++;
