@@ -162,7 +162,7 @@ package olv_model_pkg;
     int cmd_depth;
     int quiet_depth;
     int ploam_depth;
-    int max_rounds;
+    int max_rounds;  // fresh rounds of a pass, a finishing round not counted
     int latest_rounds;
     bit co;
 
@@ -223,6 +223,7 @@ package olv_model_pkg;
     int room;
     int quiet_prefix_words;
     int weight_sum;
+    int slot_count;
     int pending_extras;
     longint deficit_sum;
     longint level_words;
@@ -267,7 +268,7 @@ package olv_model_pkg;
       this.cmd_depth = cmd_depth;
       this.quiet_depth = quiet_depth;
       this.ploam_depth = ploam_depth;
-      this.max_rounds = 4;
+      this.max_rounds = 5;
       this.co = co;
       shadow_tcont = new[num_tcont];
       live_tcont = new[num_tcont];
@@ -865,6 +866,7 @@ package olv_model_pkg;
       quiet_prefix_words = quiet_prefix_of(map_frame);
       room = frame_words - quiet_prefix_words;
       weight_sum = 0;
+      slot_count = 0;
       pending_extras = 0;
       deficit_sum = 0;
       level_words = 0;
@@ -1228,20 +1230,23 @@ package olv_model_pkg;
       );
     endfunction
 
-    // Quantum of a later fresh round
+    // Quantum of a later fresh round. The count of slots in W lets every slot round up.
     function int later_quantum();
       if (weight_sum == 0) return 0;
       return saturate_fraction(
-          (longint'(FractionScale) * floor0(room - pending_extras)) / weight_sum
+          (longint'(FractionScale) * floor0(room - pending_extras + slot_count)) / weight_sum
       );
     endfunction
 
-    // W and E for the next round, over the slots open after their visit. Only a slot whose
-    // candidate on its deficit alone passes the minimum grant counts its extras.
-    function void gather_next(int slot, inout int weights, inout int extras, ref bit counted[]);
+    // W, n and E for the next round, over the slots open after their visit but for one passed by
+    // for want of room. Only a slot whose candidate on its deficit alone passes the minimum grant
+    // counts its extras.
+    function void gather_next(int slot, inout int weights, inout int count, inout int extras,
+                              ref bit counted[]);
       int candidate;
       if (!open_for_surplus(slot)) return;
       weights += live_tcont[slot].weight;
+      count++;
       candidate = candidate_of(slot, slot_state[slot].deficit);
       if (passes_min_grant(slot, candidate))
         extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
@@ -1250,6 +1255,7 @@ package olv_model_pkg;
     function void surplus_rounds();
       bit open_start;
       bit fresh = 0;
+      int fresh_rounds = 0;
       latest_quantum = 0;
       latest_quanta.delete();
       latest_finishing = 0;
@@ -1262,26 +1268,32 @@ package olv_model_pkg;
       open_start = turn_open;
       turn_open = 0;
 
-      for (int round = 1; round <= max_rounds; round++) begin
+      for (int round = 1;; round++) begin
         int start = 0;
         int next_weight_sum = 0;
+        int next_count = 0;
         int next_extras = 0;
         bit counted[] = new[num_onu];
         bit finishing = 0;
         int quantum;
         if (round > 1 && (weight_sum == 0 || room == 0)) break;
 
-        // An unfinished round is finished first, at its own quantum
+        // An unfinished round is finished first, at its own quantum, and is not one of the fresh
+        // rounds
         if (round == 1 && unfinished) begin
           start = resume;
           quantum = unfinished_quantum;
           latest_finishing = 1;
           finishing = 1;
-        end else if (!fresh) begin
-          quantum = first_quantum;
-          latest_quantum = quantum;
         end else begin
-          quantum = later_quantum();
+          if (fresh_rounds == max_rounds) break;
+          fresh_rounds++;
+          if (!fresh) begin
+            quantum = first_quantum;
+            latest_quantum = quantum;
+          end else begin
+            quantum = later_quantum();
+          end
         end
         level = (round == 1) ? quantum : saturate_fraction(longint'(level) + quantum);
         latest_quanta.push_back(quantum);
@@ -1291,17 +1303,18 @@ package olv_model_pkg;
 
         for (int slot = 0; slot < num_tcont; slot++) begin
           bit cut;
+          bit passed;
 
           // Slots before the resume pointer are passed over but still count in W
           if (slot < start) begin
-            gather_next(slot, next_weight_sum, next_extras, counted);
+            gather_next(slot, next_weight_sum, next_count, next_extras, counted);
             continue;
           end
 
           surplus_visit(slot, !finishing && !fresh, quantum,
-                        open_start && finishing && slot == start, cut);
+                        open_start && finishing && slot == start, cut, passed);
           if (cut) return;
-          gather_next(slot, next_weight_sum, next_extras, counted);
+          if (!passed) gather_next(slot, next_weight_sum, next_count, next_extras, counted);
           if (room == 0) begin
             unfinished = (slot != num_tcont - 1);
             return;
@@ -1310,17 +1323,21 @@ package olv_model_pkg;
         if (!finishing) fresh = 1;
         unfinished = 0;
         weight_sum = next_weight_sum;
+        slot_count = next_count;
         pending_extras = next_extras;
       end
     endfunction
 
-    function void surplus_visit(int slot, bit probes, int quantum, bit open_turn, output bit cut);
+    function void surplus_visit(int slot, bit probes, int quantum, bit open_turn, output bit cut,
+                                output bit passed);
       model_tcont_conf_t conf = live_tcont[slot];
       int min_grant = live_param.min_grant;
       int granted = slot_state[slot].grant;
       int demand = slot_state[slot].demand;
       int max_words = conf.max_words;
+      int allowance;
       cut = 0;
+      passed = 0;
 
       if (!eligible(slot)) begin
         slot_state[slot].deficit = 0;
@@ -1340,15 +1357,15 @@ package olv_model_pkg;
         return;
       end
 
-      // Weighted grant. The slot cut last time already had this round's quantum added.
+      // The slot cut last time already had this round's quantum added
+      allowance = open_turn ? slot_state[slot].deficit :
+          allowance_of(slot_state[slot].deficit, conf.weight, quantum);
+
+      // Weighted grant
       if (open_for_surplus(slot)) begin
-        int allowance = open_turn ? slot_state[slot].deficit : allowance_of(
-            slot_state[slot].deficit, conf.weight, quantum
-        );
         int candidate = candidate_of(slot, allowance);
         int extras = extras_of(slot);
         int words;
-        int rest;
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
@@ -1360,8 +1377,14 @@ package olv_model_pkg;
           words  = candidate;
           resume = (slot + 1) % num_tcont;
         end else begin
-          words = (room < extras) ? 0 : room - extras;
-          if (granted + words < min_grant) words = 0;
+          words = room - extras;
+
+          // No record of the slot fits in what is left: passed by, and the round goes on
+          if (room < extras || granted + words < min_grant) begin
+            slot_state[slot].deficit = allowance;
+            passed = 1;
+            return;
+          end
           resume = slot;
           turn_open = 1;
           cut = 1;
@@ -1371,13 +1394,26 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        // A whole grant on a record below the minimum grant keeps up to one more such grant,
-        // since such a T-CONT takes its whole maximum only every few frames
-        rest = allowance - FractionScale * words;
-        if (words == demand - granted || words == max_words - granted)
-          rest = (granted + words >= min_grant) ? 0 : min2(rest, FractionScale * words);
-        slot_state[slot].deficit = rest;
-      end else if (conf.weight == 0) slot_state[slot].deficit = 0;
+        // Whole remaining maximum with demand left keeps up to one more maximum; whole demand
+        // below G keeps up to one more such grant
+        if (words == max_words - granted && demand - granted > words)
+          slot_state[slot].deficit = min2(
+              allowance - FractionScale * words,
+              saturate_fraction(
+                  longint'(FractionScale) * max_words)
+          );
+        else if (words == demand - granted && granted + words >= min_grant)
+          slot_state[slot].deficit = 0;
+        else if (words == demand - granted)
+          slot_state[slot].deficit = min2(allowance - FractionScale * words, FractionScale * words);
+        else slot_state[slot].deficit = allowance - FractionScale * words;
+      end else if (conf.weight == 0) begin
+        slot_state[slot].deficit = 0;
+      end else if (max_words <= granted && demand > granted) begin
+        // Stopped at its maximum with demand left: still gathering
+        slot_state[slot].deficit =
+            min2(allowance, saturate_fraction(longint'(FractionScale) * max_words));
+      end
     endfunction
 
     // Packing
