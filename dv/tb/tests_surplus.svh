@@ -605,8 +605,9 @@ task automatic test_surplus_unfit_large();
     env.traffic(alloc_id, TrafficBacklog, 0);
   end
   env.commit();
-  env.run_frames(4);
+  env.run_frames(8);
 
+  // A T-CONT map is short when the T-CONT was owed at least its maximum and did not get it
   for (int index = 0; index < 24; index++) begin
     int data[int];
     int full = 0;
@@ -616,9 +617,11 @@ task automatic test_surplus_unfit_large();
                 "surplus_unfit_large: map of frame %0d did not end normally", env.open_map.frame));
     end else begin
       target_data_of(env.open_map, data);
-      for (int alloc_id = 100; alloc_id < 150; alloc_id++)
-      if (data.exists(alloc_id) && data[alloc_id] == 50) full++;
-      short_records += 50 - full;
+      for (int alloc_id = 100; alloc_id < 150; alloc_id++) begin
+        int words = data.exists(alloc_id) ? data[alloc_id] : 0;
+        if (words == 50) full++;
+        else if (env.model.demand_for_invariant(alloc_id) >= 50) short_records++;
+      end
       begin
         int words = 0;
         foreach (data[alloc_id]) words += data[alloc_id];
@@ -629,7 +632,7 @@ task automatic test_surplus_unfit_large();
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_unfit_large: as few as %0d of the 50 small T-CONTs took their maximum of 50 words in a map, %0d T-CONT maps short of it in 24 maps, %0d maps granted nothing",
+      "FIGURE surplus_unfit_large: as few as %0d of the 50 small T-CONTs took their maximum of 50 words in a map, %0d T-CONT maps short of it while owed it in 24 maps, %0d maps granted nothing",
       fewest, short_records, empty_maps);
   env.check(short_records == 0, $sformatf(
             "surplus_unfit_large: %0d of 1,200 T-CONT maps fell short of the maximum of 50 words",
@@ -639,12 +642,15 @@ endtask
 
 // A T-CONT whose maximum is just above G and whose share just below it, among 1,023 T-CONTs of
 // weight 7: Alloc-ID 500 (weight 4, maximum 17) is owed about 15.4 words a frame. With +mixed
-// the weights are 1 to 16 and 40% of the maxima between 4 and 40 words.
+// the weights are 1 to 16 and 40% of the maxima between 4 and 40 words. Every T-CONT reports
+// its backlog at once, so that the staggered first polls do not skew the 64 maps measured from
+// the fourth.
 task automatic test_fairness_near_grant();
   int weights[int];
   int maxima[int];
   int assured[int];
   bit mixed = $test$plusargs("mixed");
+  real first_fill;
   real worst;
   real lowest;
   env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
@@ -665,7 +671,8 @@ task automatic test_fairness_near_grant();
     maxima[500]  = 17;
   end
   surplus_provision(weights, maxima);
-  env.run_frames(4);
+  surplus_first_map("fairness_near_grant", first_fill);
+  env.run_frames(2);
   target_fairness_run(mixed ? "fairness_near_grant mixed" : "fairness_near_grant", 64, weights,
                       maxima, assured, 0, 1, worst, lowest);
   if (!mixed) begin

@@ -494,7 +494,7 @@ endtask
 // Every T-CONT backlogged, a commit pending at each measured strobe and the densest intake: the
 // map must end within 30,000 cycles. With `rounds` set, weights 1 to 16 and no guarantee leave
 // so little surplus per unit of weight that low weights are held below the minimum grant, and
-// passes of a finishing round and three fresh rounds come often. We measure every map and
+// passes of a finishing round and the most fresh rounds come often. We measure every map and
 // require some of that kind.
 task automatic worst_case_run(string figure, bit rounds);
   int count = env.cfg.num_tcont;
@@ -564,8 +564,8 @@ task automatic worst_case_run(string figure, bit rounds);
     if (last > highest) highest = last;
     measured++;
 
-    // A finishing round from the resume pointer, then three fresh rounds over every slot
-    if (env.model.finishing_round() && env.model.rounds_run() == env.cfg.max_rounds) begin
+    // A finishing round from the resume pointer, then every fresh round the rules allow
+    if (env.model.finishing_round() && env.model.rounds_run() == env.model.max_rounds + 1) begin
       longest_maps++;
       if (longest_start < 0 || env.model.start_pointer() < longest_start) begin
         longest_start  = env.model.start_pointer();
@@ -578,9 +578,10 @@ task automatic worst_case_run(string figure, bit rounds);
            highest, measured);
   if (rounds) begin
     $display(
-        "FIGURE %s: %0d maps ran a finishing round and three fresh rounds, the longest from slot %0d took %0d cycles",
-        figure, longest_maps, longest_start, longest_cycles);
-    env.check(longest_maps > 0, "no map ran a finishing round and three fresh rounds");
+        "FIGURE %s: %0d maps ran a finishing round and %0d fresh rounds, the longest from slot %0d took %0d cycles",
+        figure, longest_maps, env.model.max_rounds, longest_start, longest_cycles);
+    env.check(longest_maps > 0, $sformatf(
+              "no map ran a finishing round and %0d fresh rounds", env.model.max_rounds));
   end
   env.check(measured > 0, "no map of the worst case was measured");
   env.check(highest <= TargetMapCycles, $sformatf(
@@ -593,7 +594,7 @@ task automatic test_worst_case();
   worst_case_run("worst_case", 0);
 endtask
 
-// The same with a finishing round and three fresh rounds in many passes
+// The same with a finishing round and the most fresh rounds in many passes
 task automatic test_worst_rounds();
   worst_case_run("worst_rounds", 1);
 endtask
