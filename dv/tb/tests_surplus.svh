@@ -135,15 +135,19 @@ task automatic test_surplus_level();
   target_first_report("surplus_level");
 endtask
 
-// The nested population under quiet windows, which move the level so that the unlimited
-// T-CONT in slot N-1 rounds over the room: it must be cut to what fits, not refused, and less
-// than the minimum grant plus its burst's extras may stay idle
+// The nested population under quiet windows, which move the level so that the rounds run over
+// the room at various slots. A slot whose record passes but does not fit is cut to what is left,
+// so a cut leaves nothing idle, and any map leaves less than the minimum grant plus one burst's
+// extras idle. Cuts of the unlimited T-CONT in slot N-1 are counted as well.
 task automatic test_surplus_cut();
   int weights[int];
   int maxima[int];
   int last = env.cfg.num_tcont - 1;
   int cut_maps = 0;
+  int last_cuts = 0;
   int most_idle = 0;
+  int most_idle_cut = 0;
+  int limit;
   real first_fill;
   real lowest = 100.0;
   env.cfg.watchdog_cycles = (48 + 24) * longint'(env.cfg.frame_words);
@@ -153,11 +157,10 @@ task automatic test_surplus_cut();
   surplus_provision(weights, maxima);
   surplus_first_map("surplus_cut", first_fill);
   env.run_frames(1);
+  limit = env.live_params.min_grant + 43 + olv_pkg::PloamWords + olv_pkg::DbruWords;
 
   for (int index = 0; index < 48; index++) begin
-    int data[int];
-    int extras;
-    int idle;
+    int  idle;
     real fill;
     env.wait_map_done();
     if (index % 5 == 1) env.quiet_port(2, 2345 + 7 * index);
@@ -170,39 +173,33 @@ task automatic test_surplus_cut();
     surplus_check_registers("surplus_cut");
     fill = target_fill(env.open_map);
     if (fill < lowest) lowest = fill;
+    idle = target_idle(env.open_map);
+    if (idle > most_idle) most_idle = idle;
+    env.check(idle < limit, $sformatf(
+              "surplus_cut: %0d words idle in the map of frame %0d, limit %0d",
+              idle,
+              env.open_map.frame,
+              limit
+              ));
 
-    // A cut at the last slot: its grant is what fitted
-    if (env.model.resume_pointer() == last && env.model.resume_turn_open()) begin
-      target_data_of(env.open_map, data);
-      idle = target_idle(env.open_map);
-      extras = env.live_params.overhead[(last % env.cfg.num_onu) % env.cfg.num_profile] +
-          olv_pkg::PloamWords + olv_pkg::DbruWords;
+    // A cut grants what is left
+    if (env.model.resume_turn_open()) begin
       cut_maps++;
-      if (idle > most_idle) most_idle = idle;
-      // The cut grants R less the extras unless the record would stay below G, so a T-CONT that
-      // ends the map at G or more leaves nothing idle
-      if (data.exists(last) && data[last] >= env.live_params.min_grant) begin
-        env.check(idle == 0, $sformatf(
-                  "surplus_cut: %0d words idle after the cut of a record of %0d words in the map of frame %0d",
-                  idle,
-                  data[last],
-                  env.open_map.frame
-                  ));
-      end else begin
-        env.check(idle < env.live_params.min_grant + extras, $sformatf(
-                  "surplus_cut: %0d words idle after the cut in the map of frame %0d, limit %0d",
-                  idle,
-                  env.open_map.frame,
-                  env.live_params.min_grant + extras
-                  ));
-      end
+      if (env.model.resume_pointer() == last) last_cuts++;
+      if (idle > most_idle_cut) most_idle_cut = idle;
+      env.check(idle == 0, $sformatf(
+                "surplus_cut: %0d words idle after the cut of slot %0d in the map of frame %0d",
+                idle,
+                env.model.resume_pointer(),
+                env.open_map.frame
+                ));
     end
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_cut: %0d maps cut the unlimited T-CONT in slot %0d, at most %0d words idle after a cut, lowest fill %0.3f%% (first map %0.3f%%)",
-      cut_maps, last, most_idle, lowest, first_fill);
-  env.check(cut_maps > 0, "surplus_cut: no map cut the T-CONT in the last slot");
+      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map, lowest fill %0.3f%% (first map %0.3f%%)",
+      cut_maps, last_cuts, last, most_idle_cut, most_idle, lowest, first_fill);
+  env.check(cut_maps > 0, "surplus_cut: no map ended with a cut");
 endtask
 
 // The first map of 1,024 uncapped T-CONTs of weight 1 (or 1 to 16 with +weights=16): the later
@@ -767,6 +764,89 @@ task automatic test_overload_steady();
   target_first_report("overload_steady");
 endtask
 
+// The worked example of the surplus rounds, exactly: 1,000 slots of maximum 10 and 24 uncapped,
+// weight 1, overhead 40, G = 16, every T-CONT reporting its backlog at once. The example's
+// quanta, levels and grants of its first three maps, then the steady quantum.
+task automatic test_surplus_example();
+  int weights[int];
+  int maxima[int];
+  int data[int];
+  int unsigned value;
+  real first_fill;
+  env.cfg.watchdog_cycles = 32 * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = (alloc_id < 1000) ? 10 : WordMax;
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_example", first_fill);
+
+  // First map: 26 words in round 1, then round 2 cuts slot 1,023
+  target_data_of(env.open_map, data);
+  env.read(RegQuantum, value);
+  env.check(value == 6904, $sformatf("surplus_example: first map QUANTUM %0d, example 6,904", value
+            ));
+  env.check(
+      env.model.round_quantum(2) == 181504, $sformatf(
+      "surplus_example: first map round 2 quantum %0d, example 181,504", env.model.round_quantum(2)
+      ));
+  env.read(RegLevel, value);
+  env.check(value == 188408, $sformatf(
+            "surplus_example: first map LEVEL %0d, example 188,408", value));
+  for (int alloc_id = 1000; alloc_id < 1023; alloc_id++)
+    env.check(data[alloc_id] == 26 + 709, $sformatf(
+              "surplus_example: first map Alloc-ID %0d %0d words, example 26 + 709",
+              alloc_id,
+              data[alloc_id]
+              ));
+  env.check(data[1023] == 26 + 685, $sformatf(
+            "surplus_example: first map Alloc-ID 1023 %0d words, example 26 + 685", data[1023]));
+  env.read(RegResume, value);
+  env.check(
+      value[olv_pkg::SlotW-1:0] == 1023 && value[ResumeTurnOpenBit] && value[ResumeUnfinishedBit],
+      $sformatf("surplus_example: first map RESUME 0x%05x, example slot 1,023 open", value));
+  surplus_check_registers("surplus_example first map");
+
+  // Second map: a step down, the finishing round, one fresh round
+  env.run_frames(1);
+  env.wait_map_done();
+  target_data_of(env.open_map, data);
+  env.read(RegQuantum, value);
+  env.check(value == 187400, $sformatf(
+            "surplus_example: second map QUANTUM %0d, example 187,400", value));
+  env.read(RegLevel, value);
+  env.check(value == 368904, $sformatf(
+            "surplus_example: second map LEVEL %0d, example 368,904", value));
+  env.check(data[1023] == 24 + 733 && data[1000] == 733 && data[0] == 10, $sformatf(
+            "surplus_example: second map Alloc-IDs 0, 1000, 1023 %0d, %0d, %0d words, example 10, 733, 757",
+            data[0],
+            data[1000],
+            data[1023]
+            ));
+  env.check(target_idle(env.open_map) == 0, "surplus_example: second map leaves words idle");
+
+  // Third map on: the steady quantum, one round, 734 words to each uncapped slot
+  for (int index = 0; index < 6; index++) begin
+    env.run_frames(1);
+    env.wait_map_done();
+    target_data_of(env.open_map, data);
+    env.read(RegQuantum, value);
+    env.check(value == 187904, $sformatf(
+              "surplus_example: map %0d QUANTUM %0d, example 187,904", index + 3, value));
+    env.check(data[1000] == 734 && data[1023] == 734 && env.model.rounds_run() == 1, $sformatf(
+              "surplus_example: map %0d Alloc-IDs 1000 and 1023 %0d and %0d words in %0d rounds, example 734 in one round",
+              index + 3,
+              data[1000],
+              data[1023],
+              env.model.rounds_run()
+              ));
+  end
+  $display("FIGURE surplus_example: %0d checks of the worked example, %0d errors", env.checks,
+           env.errors);
+endtask
+
 task automatic run_surplus_test(string name, output bit matched);
   matched = 1;
   case (name)
@@ -780,6 +860,7 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_unfit_large": test_surplus_unfit_large();
     "fairness_near_grant": test_fairness_near_grant();
     "overload_steady": test_overload_steady();
+    "surplus_example": test_surplus_example();
     default: matched = 0;
   endcase
 endtask

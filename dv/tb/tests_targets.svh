@@ -446,8 +446,9 @@ endfunction
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
 // QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
-// steady: the first fresh round's quantum stays within one word of 187,904 (the example's level
-// from its fourth map on), and less than the minimum grant and one burst's extras stay idle.
+// steady: every capped T-CONT takes its 10 words and every other one the fair level of 734 words,
+// and less than the minimum grant and one burst's extras stay idle. Its history differs from the
+// example's, so its deficits and quanta may settle elsewhere (surplus_example checks those).
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
                                    inout int measured);
   for (int index = 0; index < maps; index++) begin
@@ -465,9 +466,18 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
     env.check(level == env.model.carried_level(), $sformatf(
               "LEVEL %0d, the model's carried level %0d", level, env.model.carried_level()));
 
-    if (worked) begin
-      env.check(shown >= 187904 - 256 && shown <= 187904 + 256, $sformatf(
-                "%s: QUANTUM %0d, the worked example steadies at 187,904", label, shown));
+    if (worked && env.open_map.status == 1) begin
+      int data[int];
+      int off = 0;
+      target_data_of(env.open_map, data);
+      foreach (data[alloc_id]) if (data[alloc_id] != ((alloc_id < 1000) ? 10 : 734)) off++;
+      env.check(data.size() == env.cfg.num_tcont && off == 0, $sformatf(
+                "%s: %0d of %0d T-CONTs off the fair split of 10 and 734 words in the map of frame %0d",
+                label,
+                off + env.cfg.num_tcont - data.size(),
+                env.cfg.num_tcont,
+                env.open_map.frame
+                ));
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
@@ -492,10 +502,10 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
 endtask
 
 // Every T-CONT backlogged, a commit pending at each measured strobe and the densest intake: the
-// map must end within 30,000 cycles. With `rounds` set, weights 1 to 16 and no guarantee leave
-// so little surplus per unit of weight that low weights are held below the minimum grant, and
-// passes of a finishing round and the most fresh rounds come often. We measure every map and
-// require some of that kind.
+// map must end within 30,000 cycles. With `rounds` set, weight 1, no guarantee and a minimum grant
+// of 110 words, about four times the surplus of one T-CONT, hold every T-CONT for several rounds,
+// so passes of a finishing round and the most fresh rounds come now and then. We measure every
+// map and require some of that kind.
 task automatic worst_case_run(string figure, bit rounds);
   int count = env.cfg.num_tcont;
   int highest = 0;
@@ -508,10 +518,11 @@ task automatic worst_case_run(string figure, bit rounds);
   env.cfg.watchdog_cycles = (frames + 24) * longint'(env.cfg.frame_words);
   env.start();
   if (rounds) begin
+    env.param_set(ParamMinGrant, 110);
     for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 70);
     for (int onu = 0; onu < env.cfg.num_onu; onu++) env.onu_set(onu, onu % env.cfg.num_profile, 1);
     for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
-      weights[alloc_id] = 1 + alloc_id % 16;
+      weights[alloc_id] = 1;
       env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, 0, 0, WordMax,
                     weights[alloc_id]);
     end
