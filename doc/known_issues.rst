@@ -69,13 +69,14 @@ without failing.
    * - The surplus unit test measures but does not bound how soon a round starts
      - A sized round starts at most 29 cycles after the sweep before it in ``sp_size``. The
        specification gives no figure, so the test checks none beyond its watchdog.
-   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.12 quanta
+   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.14 quanta
        from the max-min fair share at worst, against one quantum
-     - A T-CONT of weight 6 at about 2.6 words per unit of weight reaches 16 words only every
-       second frame, so it takes about 29 words at a time and is nearly a whole grant ahead of
-       or behind its share at either end of a 64-frame window. One quantum is the larger of its
-       weight times the largest round quantum (15.6 words) and G (16), while a held T-CONT can be
-       off by up to G plus its weight times the quantum, less a word. The test stays in the
+     - A T-CONT of weight 6 with a share of 14.8 words a frame reaches 16 words only every second
+       frame, so it takes about 30 words at a time and is nearly a whole grant ahead of or behind
+       its share at either end of a 64-frame window (Alloc-ID 693, 964 surplus words against a
+       share of 945.7). One quantum is the larger of its weight times the largest round quantum
+       (15.2 words) and G (16), while a held T-CONT can be off by up to G plus its weight times
+       the quantum, less a word. The test stays in the
        regression as ``known:``. An earlier rule for a later round's extras happened to give 0.61
        quanta here but left 2.8% of the room idle in ``surplus_record 2``, so it was not kept.
    * - The sweep still gathers the extras of a later round, which the rules leave at 0 but for
@@ -85,11 +86,6 @@ without failing.
        from the carried level. A temporary assertion in the model never saw a later round with E
        above 0 over 12 tests. The logic (per-ONU flags of the round sweeps, an adder) was left in
        place, since the specification states E for every round.
-   * - The first map after reset can fill less than 99%
-     - The specification's fill bound starts at the second map of a steady population. The
-       nested population of ``surplus_level`` fills 97.450% in its first map after reset, since
-       four rounds from zero do not find its level; ``surplus_record`` fills its first map at both
-       weight ranges.
    * - Setup slack of co before placement is +67.3 ps, and its worst path (through the demand
        update into the sweep's join store) moves by up to about 190 ps with changes elsewhere
      - A split of the sweep's write-back stage into its own module proved equal to the RTL but
