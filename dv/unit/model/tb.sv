@@ -423,88 +423,95 @@ module tb;
     // Map 301 starts from L = 0: W = 8, E = 3 DBRu words, S = 0, so
     // Q = floor(256 * 3997 / 8) = 127,904 (499.625 words). Alloc-ID 1 takes
     // 499 and keeps 160 (R 3500), 2 takes 999 and keeps 64 (R 2500), 3 takes
-    // 2498 and keeps 32 (R 1). Round 2 has E = 0 and Q = floor(256 / 8) = 32,
-    // and every candidate is 0, so all are held: deficits 192, 128 and 192.
-    // Round 3 has Q = 32 again: 1 and 2 are held at 224 and 192, and 3 has
-    // 352, takes 1 word on a record of 2499 and keeps 96. R is 0 at slot 3,
-    // so the round is unfinished with P = 4. L = 127,904 + 32 + 32.
+    // 2498 and keeps 32 (R 1). Round 2 has W = 8, n = 3 and E = 0, so
+    // Q = floor(256 * 4 / 8) = 128, and slot 1 takes one word on its record
+    // of 499 (deficit 32), which ends the room at P = 2 with the round
+    // unfinished. L = 127,904 + 128.
     model.strobe(300, OutcomeNormal);
     expect_maps(model, "weights map 301",
                 '{
-                    record(3, 0, 2500, 1, 0, 0),
-                    record(2, 2500, 1000, 1, 0, 0),
-                    record(1, 3500, 500, 1, 0, 0)
+                    record(3, 0, 2499, 1, 0, 0),
+                    record(2, 2499, 1000, 1, 0, 0),
+                    record(1, 3499, 501, 1, 0, 0)
                 },
                 no_records);
     expect_value("weights quantum 301", model.quantum(), 127904);
-    expect_value("weights rounds 301", model.rounds_run(), 3);
-    expect_value("weights round 2 quantum 301", model.round_quantum(2), 32);
-    expect_value("weights round 3 quantum 301", model.round_quantum(3), 32);
-    expect_value("weights level 301", model.carried_level(), 127968);
-    expect_value("weights resume 301", model.resume_pointer(), 4);
+    expect_value("weights rounds 301", model.rounds_run(), 2);
+    expect_value("weights round 2 quantum 301", model.round_quantum(2), 128);
+    expect_value("weights round 3 quantum 301", model.round_quantum(3), 0);
+    expect_value("weights level 301", model.carried_level(), 128032);
+    expect_value("weights resume 301", model.resume_pointer(), 2);
     expect_value("weights turn 301", model.resume_turn_open(), 0);
     expect_value("weights unfinished 301", model.round_unfinished(), 1);
-    expect_value("weights unfinished quantum 301", model.unfinished_round_quantum(), 32);
+    expect_value("weights unfinished quantum 301", model.unfinished_round_quantum(), 128);
     model.read_tcont(1, read_back, found);
-    expect_value("weights held deficit 301", read_back[9], 224);
+    expect_value("weights deficit of slot 1, 301", read_back[9], 32);
     model.read_tcont(3, read_back, found);
-    expect_value("weights deficit 301", read_back[9], 96);
+    expect_value("weights deficit 301", read_back[9], 32);
 
-    // Map 302: demands 4501, 4001 and 2501, S = 224 + 192 + 96 = 512. At
-    // L = 127,968 the allowances are 128,192, 256,128 and 639,936 (all short
-    // of their demand), so F = 1,024,256 in 1/256 of a word, E_L = 3 and
-    // W_L = 8, and F exceeds 256 * (R - E_L) = 1,023,232 by 1,024:
-    // Q = 127,968 - 1,024 / 8 = 127,840. The finishing round at 32 visits
-    // slots 4 to 63 only and sets L to 32. The fresh round gives 1 500 (deficit
-    // 64, R 3499), 2 999 (deficit 128, R 2499) and 3 2497 with its DBRu
-    // (deficit 64, R 1). The next fresh round at 32 holds all three, and the
-    // last one at 32 gives slot 2 one word, which ends the room at P = 3.
+    // Map 302: demands 4500, 4001 and 2502, S = 32 + 64 + 32. Slot 1 is below
+    // P and counts at L with 128,064 (500 words), slots 2 and 3 at L + 128
+    // with 256,384 and 640,832, of which slot 3 can use its 2502 words
+    // (640,512). F = 1,024,960 exceeds 256 * (R - E_L) = 1,023,232 by 1,728
+    // with W_L = 3, so Q = 128,032 - 576 = 127,456. The finishing round at 128
+    // holds slots 2 and 3 at 320 and 672. The fresh round gives 1 498, 2 997
+    // and 3 2492, each with no fraction left, and leaves R = 10. The next
+    // round has Q = floor(256 * 13 / 8) = 416: slot 1 takes 1 (deficit 160),
+    // slot 2 takes 3 (deficit 64), and slot 3's candidate of 8 is cut to the
+    // 6 words left (deficit 544), so P = 3 with its turn open.
     model.strobe(301, OutcomeNormal);
-    expect_maps(
-        model, "weights map 302",
-        '{record(3, 0, 2498, 1, 0, 0), record(2, 2498, 1001, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
-        no_records);
+    expect_maps(model, "weights map 302",
+                '{
+                    record(3, 0, 2499, 1, 0, 0),
+                    record(2, 2499, 1001, 1, 0, 0),
+                    record(1, 3500, 500, 1, 0, 0)
+                },
+                no_records);
     expect_value("weights finishing 302", model.finishing_round(), 1);
-    expect_value("weights rounds 302", model.rounds_run(), 4);
-    expect_value("weights quantum 302", model.quantum(), 127840);
-    expect_value("weights round 1 quantum 302", model.round_quantum(1), 32);
-    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 127840);
-    expect_value("weights largest quantum 302", model.largest_quantum(), 127840);
-    expect_value("weights level 302", model.carried_level(), 127936);
+    expect_value("weights rounds 302", model.rounds_run(), 3);
+    expect_value("weights quantum 302", model.quantum(), 127456);
+    expect_value("weights round 1 quantum 302", model.round_quantum(1), 128);
+    expect_value("weights fresh quantum 302", model.fresh_quantum(1), 127456);
+    expect_value("weights largest quantum 302", model.largest_quantum(), 127456);
+    expect_value("weights level 302", model.carried_level(), 128000);
     expect_value("weights resume 302", model.resume_pointer(), 3);
-    expect_value("weights turn 302", model.resume_turn_open(), 0);
+    expect_value("weights turn 302", model.resume_turn_open(), 1);
     expect_value("weights unfinished 302", model.round_unfinished(), 1);
-    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 32);
+    expect_value("weights unfinished quantum 302", model.unfinished_round_quantum(), 416);
     model.read_tcont(2, read_back, found);
-    expect_value("weights deficit 302", read_back[9], 0);
+    expect_value("weights deficit 302", read_back[9], 64);
     model.read_tcont(3, read_back, found);
-    expect_value("weights held deficit 302", read_back[9], 224);
-    expect_value("weights demand 302", read_back[8] & 'hFFFF, 2501);
+    expect_value("weights cut deficit 302", read_back[9], 544);
+    expect_value("weights demand 302", read_back[8] & 'hFFFF, 2502);
 
-    // Map 303 after new reports of 5000: demands 4500, 4000 and 2503. Slot 3
-    // is at P and counts at L + 32: F = 128,064 + 255,872 + 640,064 exceeds
-    // 1,023,232 by 768, and Q = 127,936 - 96 = 127,840. In the finishing
-    // round slot 3 has 224 + 5 * 32 = 384, a candidate of 1 word on an empty
-    // record, and is held. The fresh round gives 1 499 (deficit 224), 2 998
-    // (deficit 192) and 3 2498 (deficit 96, R 2), and the next one at 64
-    // gives 1 and 2 one word each and ends the room at P = 3.
+    // Map 303 after new reports of 5000: demands 4501, 4000 and 2502. Slot 3
+    // is at P with its turn open and counts at L: F = 128,160 + 256,064 +
+    // 640,512 exceeds 1,023,232 by 1,504, and Q = 128,000 - 502 = 127,498. In
+    // the finishing round slot 3 has its deficit alone, a candidate of 2 words
+    // on an empty record, and is held. The fresh round gives 1 498 (deficit
+    // 170), 2 996 (deficit 84) and 3 2492 (deficit 82, R 11), and the next one
+    // at 448 gives 1 two words and 2 three, and cuts 3 to the last 6 (deficit
+    // 786) at P = 3.
     model.status(301, 1, 301, 1, 5000, 0, 1);
     model.status(301, 2, 301, 1, 5000, 0, 1);
     model.status(301, 3, 301, 1, 5000, 0, 1);
     model.strobe(302, OutcomeNormal);
-    expect_maps(
-        model, "weights map 303",
-        '{record(3, 0, 2499, 1, 0, 0), record(2, 2499, 1000, 1, 0, 0), record(1, 3499, 501, 1, 0, 0)},
-        no_records);
-    expect_value("weights quantum 303", model.quantum(), 127840);
-    expect_value("weights round 1 quantum 303", model.round_quantum(1), 32);
-    expect_value("weights level 303", model.carried_level(), 127936);
+    expect_maps(model, "weights map 303",
+                '{
+                    record(3, 0, 2499, 1, 0, 0),
+                    record(2, 2499, 1000, 1, 0, 0),
+                    record(1, 3499, 501, 1, 0, 0)
+                },
+                no_records);
+    expect_value("weights quantum 303", model.quantum(), 127498);
+    expect_value("weights round 1 quantum 303", model.round_quantum(1), 416);
+    expect_value("weights level 303", model.carried_level(), 128362);
     expect_value("weights resume 303", model.resume_pointer(), 3);
-    expect_value("weights turn 303", model.resume_turn_open(), 0);
+    expect_value("weights turn 303", model.resume_turn_open(), 1);
     model.read_tcont(3, read_back, found);
-    expect_value("weights held then granted deficit 303", read_back[9], 96);
+    expect_value("weights held then cut deficit 303", read_back[9], 786);
     model.read_tcont(1, read_back, found);
-    expect_value("weights deficit 303", read_back[9], 32);
+    expect_value("weights deficit 303", read_back[9], 106);
   endtask
 
   // A second surplus round, small configuration
@@ -521,31 +528,31 @@ module tb;
 
     // Map 11: W = 2, E = 2, Q = floor(256 * 3998 / 2) = 256 * 1999. Alloc-ID
     // 1 takes its 100 (R 3899), 2 takes 1999 (R 1899) and stays in W. Round 2
-    // has W = 1, E = 0 and Q = 256 * 1899, all of the room: Alloc-ID 2 wants
-    // min(1899, 3001, 2001) = 1899 and takes it whole, so R = 0 ends the
-    // rounds with no cut and no deficit. Slot 2 is not the last slot, so
-    // round 2 is left unfinished.
+    // has W = 1, n = 1, E = 0 and Q = 256 * 1900: Alloc-ID 2 wants
+    // min(1900, 3001, 2001) = 1900, one word more than the room, and is cut to
+    // 1899 with a deficit of 256. The cut leaves round 2 unfinished at P = 2
+    // with its turn open.
     model.strobe(10, OutcomeNormal);
     expect_maps(model, "second round map 11",
                 '{record(2, 0, 3899, 1, 0, 0), record(1, 3899, 101, 1, 0, 0)}, no_records);
     expect_value("second round quantum", model.quantum(), 256 * 1999);
-    expect_value("second round quantum 2", model.round_quantum(2), 256 * 1899);
-    expect_value("second round level", model.carried_level(), 256 * (1999 + 1899));
+    expect_value("second round quantum 2", model.round_quantum(2), 256 * 1900);
+    expect_value("second round level", model.carried_level(), 256 * (1999 + 1900));
     expect_value("second round quantum 3", model.round_quantum(3), 0);
     expect_value("second round rounds", model.rounds_run(), 2);
-    expect_value("second round resume", model.resume_pointer(), 3);
-    expect_value("second round turn", model.resume_turn_open(), 0);
+    expect_value("second round resume", model.resume_pointer(), 2);
+    expect_value("second round turn", model.resume_turn_open(), 1);
     expect_value("second round unfinished", model.round_unfinished(), 1);
     begin
       int unsigned read_back[10];
       bit found;
       model.read_tcont(2, read_back, found);
-      expect_value("second round deficit", read_back[9], 0);
+      expect_value("second round deficit", read_back[9], 256);
     end
   endtask
 
-  // A candidate whose record stays below the minimum grant is held, and a cut whose record would
-  // stay below it grants nothing, small configuration
+  // A candidate whose record stays below the minimum grant is held, and a slot whose record
+  // cannot reach it in the room left is passed by, small configuration
   task automatic minimum_grant();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
     int unsigned read_back[10];
@@ -563,46 +570,48 @@ module tb;
     // Map 62: R = 11, W = 1, E = 1, L = 0, so Q = 256 * 10 = 2,560. Alloc-ID
     // 2 has a candidate of 10 words on an empty record and is held with
     // 2,560. A held deficit alone does not pass, so round 2 sets no extras
-    // aside: Q = 256 * 11 = 2,816 and A = 5,376. The candidate of 21 passes
-    // but does not fit with its DBRu, and the cut of 10 would leave a record
-    // below 16, so nothing is granted. The turn is open with 5,376 kept and
-    // L = 2,560 + 2,816.
+    // aside: W = 1, n = 1 and Q = 256 * 12 = 3,072, so A = 5,632. The
+    // candidate of 22 passes but does not fit with its DBRu, and the 10 words
+    // left would make a record below 16, so the slot is passed by with 5,632
+    // and P stays at 0. It sits out the next round's W, so no third round
+    // runs, and round 2 reached slot N-1. L = 2,560 + 3,072.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
     expect_value("minimum grant quantum 62", model.quantum(), 2560);
     expect_value("minimum grant rounds 62", model.rounds_run(), 2);
-    expect_value("minimum grant round 2 quantum 62", model.round_quantum(2), 2816);
-    expect_value("minimum grant deficit 62", read_back[9], 5376);
-    expect_value("minimum grant resume 62", model.resume_pointer(), 2);
-    expect_value("minimum grant turn 62", model.resume_turn_open(), 1);
-    expect_value("minimum grant level 62", model.carried_level(), 5376);
+    expect_value("minimum grant round 2 quantum 62", model.round_quantum(2), 3072);
+    expect_value("minimum grant deficit 62", read_back[9], 5632);
+    expect_value("minimum grant resume 62", model.resume_pointer(), 0);
+    expect_value("minimum grant turn 62", model.resume_turn_open(), 0);
+    expect_value("minimum grant unfinished 62", model.round_unfinished(), 0);
+    expect_value("minimum grant level 62", model.carried_level(), 5632);
 
-    // Map 63: the open slot counts at A_L = 5,376 + 5,376, so F = 10,752
-    // against 256 * (R - E_L) = 2,560 and the step from L falls below 0.
-    // The finishing round at 2,816 gives the open slot its deficit alone: 21
-    // words, cut to nothing again. No fresh round runs, so QUANTUM is 0 and
-    // L = 2,816.
+    // Map 63: at A_L = 5,632 + 5,632 the slot adds 11,264 to F against
+    // 256 * (R - E_L) = 2,560, and the step from L falls below 0, so the
+    // fresh round runs at 0. The slot is passed by again with its deficit of
+    // 5,632, and L = 0.
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 5376);
+    expect_value("minimum grant deficit 63", read_back[9], 5632);
     expect_value("minimum grant quantum 63", model.quantum(), 0);
     expect_value("minimum grant rounds 63", model.rounds_run(), 1);
-    expect_value("minimum grant level 63", model.carried_level(), 2816);
+    expect_value("minimum grant level 63", model.carried_level(), 0);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
-    // Only 10 words of room are left, so the cut grants nothing again and
-    // the deficit stays 5,376.
+    // Only 10 words of room are left, the start from L = 0 has
+    // 256 * 10 - S below 0 and runs at 0, and the slot is passed by again
+    // with 5,632.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 5376);
-    expect_value("minimum grant level 64", model.carried_level(), 2816);
+    expect_value("minimum grant deficit 64", read_back[9], 5632);
+    expect_value("minimum grant level 64", model.carried_level(), 0);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
@@ -684,8 +693,9 @@ module tb;
     // and E = 22 (two DBRu words and the overhead 20 of ONU 1), so
     // Q = floor(256 * 3878 / 3) = 330,922. Slot 4 takes 2585 and keeps 84
     // (R 1314), slot 9 takes 1292 and keeps 170, which just fits (R 1).
-    // Round 2 has Q = 85 and holds both, at 254 and 255. Round 3 gives slot 4
-    // one word (deficit 168) and R = 0 leaves the round unfinished at P = 5.
+    // Round 2 has W = 3, n = 2 and Q = floor(256 * 3 / 3) = 256, and slot 4's
+    // candidate of 2 words is cut to the last one (deficit 340), so the round
+    // is unfinished at P = 4 with its turn open.
     model.strobe(1, OutcomeNormal);
     expect_maps(model, "cut map 2",
                 '{
@@ -695,38 +705,40 @@ module tb;
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
     expect_value("cut quantum 2", model.quantum(), 330922);
-    expect_value("cut rounds 2", model.rounds_run(), 3);
-    expect_value("cut level 2", model.carried_level(), 331092);
-    expect_value("cut resume 2", model.resume_pointer(), 5);
-    expect_value("cut turn 2", model.resume_turn_open(), 0);
+    expect_value("cut rounds 2", model.rounds_run(), 2);
+    expect_value("cut level 2", model.carried_level(), 331178);
+    expect_value("cut resume 2", model.resume_pointer(), 4);
+    expect_value("cut turn 2", model.resume_turn_open(), 1);
     expect_value("cut unfinished 2", model.round_unfinished(), 1);
-    expect_value("cut unfinished quantum 2", model.unfinished_round_quantum(), 85);
+    expect_value("cut unfinished quantum 2", model.unfinished_round_quantum(), 256);
     expect_value("cut surplus 2", model.surplus_words(9), 1292);
     model.read_tcont(9, read_back, found);
-    expect_value("cut deficit 2", read_back[9], 255);
+    expect_value("cut deficit 2", read_back[9], 170);
 
     // Map 3: a quiet window of 3950 words refuses the fixed grant, so no
-    // surplus round runs and the level, pointer and unfinished round stay
+    // surplus round runs and the level, pointer, open turn and unfinished
+    // round stay
     expect_value("cut quiet window", model.quiet(1, 2, 3950, 0), QuietAccepted);
     model.strobe(2, OutcomeNormal);
     expect_maps(model, "cut map 3", no_records, no_records);
     expect_value("cut shortfall 3", model.shortfall(), 1);
     expect_value("cut quantum 3", model.quantum(), 0);
     expect_value("cut largest quantum 3", model.largest_quantum(), 0);
-    expect_value("cut level 3", model.carried_level(), 331092);
-    expect_value("cut resume 3", model.resume_pointer(), 5);
-    expect_value("cut turn 3", model.resume_turn_open(), 0);
+    expect_value("cut level 3", model.carried_level(), 331178);
+    expect_value("cut resume 3", model.resume_pointer(), 4);
+    expect_value("cut turn 3", model.resume_turn_open(), 1);
     expect_value("cut unfinished 3", model.round_unfinished(), 1);
 
     // Map 4: new reports of 4000 and 3000 with h0 = 0, R = 3900 after the
-    // fixed grant, S = 168 + 255. Slot 4 is below P and counts at L with
-    // 662,352, slot 9 is past P and counts at L + 85 with 331,432. F exceeds
-    // 256 * (R - E_L) = 992,768 by 1,016, so Q = 331,092 - ceil(1,016 / 3) =
-    // 330,753. The finishing round at 85 passes over slot 4 and holds slot 9
-    // at 340 (one word on an empty record). The fresh round gives slot 4 2584
-    // (deficit 170, R 1315) and slot 9 1293 with its DBRu and overhead
-    // (deficit 85, R 1). The next round at 85 gives slot 4 one word, which
-    // ends the room at P = 5.
+    // fixed grant, S = 340 + 170. Slot 4 is at P with its turn open and
+    // counts at L with 662,696, slot 9 is past P and counts at L + 256 with
+    // 331,604. F exceeds 256 * (R - E_L) = 992,768 by 1,532, so
+    // Q = 331,178 - ceil(1,532 / 3) = 330,667. The finishing round at 256
+    // gives slot 4 its deficit alone and slot 9 426, one word each on empty
+    // records, so both are held. The fresh round gives slot 4 2584 (deficit
+    // 170, R 1315) and slot 9 1293 with its DBRu and overhead (deficit 85,
+    // R 1). The next round at 256 cuts slot 4 to the last word (deficit 426)
+    // at P = 4.
     model.status(2, 4, 2, 1, 4000, 0, 1);
     model.status(2, 9, 2, 1, 3000, 0, 1);
     model.strobe(3, OutcomeNormal);
@@ -738,18 +750,18 @@ module tb;
                 },
                 '{record(20, 0, 100, 0, 0, 0)});
     expect_value("cut finishing 4", model.finishing_round(), 1);
-    expect_value("cut quantum 4", model.quantum(), 330753);
+    expect_value("cut quantum 4", model.quantum(), 330667);
     expect_value("cut rounds 4", model.rounds_run(), 3);
-    expect_value("cut round 1 quantum 4", model.round_quantum(1), 85);
-    expect_value("cut round 2 quantum 4", model.round_quantum(2), 330753);
-    expect_value("cut largest quantum 4", model.largest_quantum(), 330753);
-    expect_value("cut level 4", model.carried_level(), 330923);
+    expect_value("cut round 1 quantum 4", model.round_quantum(1), 256);
+    expect_value("cut round 2 quantum 4", model.round_quantum(2), 330667);
+    expect_value("cut largest quantum 4", model.largest_quantum(), 330667);
+    expect_value("cut level 4", model.carried_level(), 331179);
     expect_value("cut surplus 4", model.surplus_words(9), 1293);
-    expect_value("cut resume 4", model.resume_pointer(), 5);
-    expect_value("cut turn 4", model.resume_turn_open(), 0);
-    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 85);
+    expect_value("cut resume 4", model.resume_pointer(), 4);
+    expect_value("cut turn 4", model.resume_turn_open(), 1);
+    expect_value("cut unfinished quantum 4", model.unfinished_round_quantum(), 256);
     model.read_tcont(4, read_back, found);
-    expect_value("cut deficit of slot 4, 4", read_back[9], 84);
+    expect_value("cut deficit of slot 4, 4", read_back[9], 426);
     model.read_tcont(9, read_back, found);
     expect_value("cut deficit 4", read_back[9], 85);
 
@@ -764,17 +776,18 @@ module tb;
     push(model, 3, OpCommit);
 
     // Map 5: slot 9 reports 3000, less h0 1293 gives 1707, and it is the
-    // only one in W. Past P it counts at L + 85 with 331,093 of its 1707
-    // words, so F = 331,093, E_L = 21, W_L = 1 and the step up gives
-    // Q = 330,923 + 256 * 3879 - 331,093 = 992,854. The finishing round at 85
-    // holds slot 9 at 170, and the fresh round gives it the rest of its
+    // only one in W. Past P it counts at L + 256 with 331,520 of its 1707
+    // words, so F = 331,520, E_L = 21, W_L = 1 and the step up gives
+    // Q = 331,179 + 256 * 3879 - 331,520 = 992,683. The finishing round at 256
+    // passes the renewed slot 4, which wants nothing, closes its turn and
+    // holds slot 9 at 341, and the fresh round gives slot 9 the rest of its
     // demand on a record above 16 words, so its deficit is 0.
     model.strobe(4, OutcomeNormal);
     expect_maps(model, "cut map 5", '{record(20, 0, 100, 0, 0, 0), record(9, 120, 1708, 1, 0, 1)},
                 '{record(20, 0, 100, 0, 0, 0)});
-    expect_value("cut quantum 5", model.quantum(), 992854);
+    expect_value("cut quantum 5", model.quantum(), 992683);
     expect_value("cut rounds 5", model.rounds_run(), 2);
-    expect_value("cut level 5", model.carried_level(), 85 + 992854);
+    expect_value("cut level 5", model.carried_level(), 256 + 992683);
     expect_value("cut unfinished 5", model.round_unfinished(), 0);
     expect_value("cut unprovisioned 5", model.counter(CntDropUnprov), 1);
     expect_value("cut resume 5", model.resume_pointer(), 10);
@@ -786,14 +799,40 @@ module tb;
     expect_value("cut deficit 5", read_back[9], 0);
   endtask
 
+  // Records of the worked example: a capped T-CONT gets 10 words, an uncapped one its entry of
+  // `uncapped`. Each burst lists its T-CONTs from the highest slot down, since round 1 opens them
+  // in slot order, except that slot 1,023 comes last in its burst when a finishing round gave it
+  // its first allocation.
+  function automatic void water_records(int uncapped[int], bit last_first,
+                                        output model_rec_t expected[$]);
+    int cursor = 0;
+    expected.delete();
+    for (int onu = 0; onu < FullOnus; onu++) begin
+      int slots[$];
+      cursor += 40;
+      for (int alloc_id = onu + 768; alloc_id >= 0; alloc_id -= 256) slots.push_back(alloc_id);
+      if (last_first && onu == FullOnus - 1) begin
+        void'(slots.pop_front());
+        slots.push_back(FullTconts - 1);
+      end
+      foreach (slots[index]) begin
+        int alloc_id = slots[index];
+        int grant = (alloc_id < 1000 ? 10 : uncapped[alloc_id]) + 1;
+        expected.push_back(record(alloc_id, cursor, grant, 1, 0, onu % 4));
+        cursor += grant;
+      end
+    end
+    expect_value("water fill end", cursor, FullFrame);
+  endfunction
+
   // The worked example of the specification at full size: 1,000 T-CONTs capped at 10 words and
   // 24 uncapped, all of weight 1, 256 bursts of 40 overhead words, a report every frame
   task automatic water_fill();
     olv_model model = new(FullTconts, FullOnus, FullFrame, 4, 4, 4, 8, 0);
     model_rec_t expected[$];
+    int uncapped[int];
     int unsigned read_back[10];
     bit found;
-    int cursor = 0;
 
     for (int profile = 0; profile < 4; profile++) push(model, 0, OpProfileSet, profile, 40);
     for (int onu = 0; onu < FullOnus; onu++) onu_set(model, 0, onu, onu % 4, 1);
@@ -805,63 +844,65 @@ module tb;
     model.strobe(0, OutcomeNone);
     expect_maps(model, "water fill map 1", no_records, no_records);
 
-    // Every map below has the same records: a capped T-CONT gets 10 words and an uncapped one
-    // 734, and the frame is full. Round 1 opens the bursts in slot order, so each lists its
-    // T-CONTs from the highest slot down.
-    for (int onu = 0; onu < FullOnus; onu++) begin
-      cursor += 40;
-      for (int alloc_id = onu + 768; alloc_id >= 0; alloc_id -= 256) begin
-        int grant = (alloc_id < 1000 ? 10 : 734) + 1;
-        expected.push_back(record(alloc_id, cursor, grant, 1, 0, onu % 4));
-        cursor += grant;
-      end
-    end
-    expect_value("water fill end", cursor, FullFrame);
-
     // Map 2 from L = 0: E = 11,264 for 256 bursts and 1,024 DBRu words, so
     // Q = floor(256 * 27,616 / 1,024) = 6,904. A capped slot takes its 10
-    // words on a record below 16 and keeps 2,560, one more such grant. An
-    // uncapped slot takes 26 and keeps 248. Round 2 has R = 16,992, W = 24,
-    // E = 0, Q = 181,248, and each uncapped slot takes 708 more and fills the
-    // frame at slot N-1.
+    // words with demand left and keeps 2,560, one more maximum. An uncapped
+    // slot takes 26 and keeps 248. Round 2 has R = 16,992, W = n = 24, E = 0
+    // and Q = floor(256 * 17,016 / 24) = 181,504, so slots 1,000 to 1,022 take
+    // 709 more and slot 1,023 is cut to the last 685 (deficit 6,392, turn
+    // open). L = 188,408.
+    for (int alloc_id = 1000; alloc_id < FullTconts; alloc_id++) uncapped[alloc_id] = 26 + 709;
+    uncapped[FullTconts-1] = 26 + 685;
+    water_records(uncapped, 0, expected);
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(0, alloc_id, 0, 1, 60000, 0, 1);
     model.strobe(1, OutcomeNormal);
     expect_maps(model, "water fill map 2", expected, no_records);
     expect_value("water fill rounds 2", model.rounds_run(), 2);
     expect_value("water fill quantum 2", model.quantum(), 6904);
-    expect_value("water fill round 2 quantum 2", model.round_quantum(2), 181248);
-    expect_value("water fill largest quantum 2", model.largest_quantum(), 181248);
-    expect_value("water fill level 2", model.carried_level(), 188152);
-    expect_value("water fill unfinished 2", model.round_unfinished(), 0);
+    expect_value("water fill round 2 quantum 2", model.round_quantum(2), 181504);
+    expect_value("water fill largest quantum 2", model.largest_quantum(), 181504);
+    expect_value("water fill level 2", model.carried_level(), 188408);
+    expect_value("water fill unfinished 2", model.round_unfinished(), 1);
     expect_value("water fill capped surplus 2", model.surplus_words(999), 10);
-    expect_value("water fill uncapped surplus 2", model.surplus_words(1000), 734);
-    expect_value("water fill resume 2", model.resume_pointer(), 0);
-    expect_value("water fill turn 2", model.resume_turn_open(), 0);
+    expect_value("water fill uncapped surplus 2", model.surplus_words(1000), 735);
+    expect_value("water fill resume 2", model.resume_pointer(), 1023);
+    expect_value("water fill turn 2", model.resume_turn_open(), 1);
     model.read_tcont(1023, read_back, found);
-    expect_value("water fill deficit 2", read_back[9], 248);
+    expect_value("water fill deficit 2", read_back[9], 6392);
     model.read_tcont(5, read_back, found);
     expect_value("water fill capped deficit 2", read_back[9], 2560);
 
-    // Map 3: at L = 188,152 a capped slot adds 2,560 to F and an uncapped
-    // one its allowance of 188,400, so F = 7,081,600 exceeds
-    // 256 * (R - E_L) = 7,069,696 by 11,904 with W_L = 24. The step down gives
-    // Q = 188,152 - 496 = 187,656, one round of exactly 734 words for each
-    // uncapped slot, and the frame is full.
+    // Map 3: at L = 188,408 a capped slot adds 2,560 to F, an uncapped one
+    // its allowance of 188,656, and slot 1,023 at P with its turn open
+    // 194,800, so F = 7,093,888 exceeds 256 * (R - E_L) = 7,069,696 by 24,192
+    // with W_L = 24, and Q = 188,408 - 1,008 = 187,400. The finishing round
+    // gives slot 1,023 24 words on its deficit and opens its burst. Round 1
+    // gives 733 words to each uncapped slot with no fraction left and fills
+    // the frame at slot N-1. L = 181,504 + 187,400.
+    for (int alloc_id = 1000; alloc_id < FullTconts; alloc_id++) uncapped[alloc_id] = 733;
+    uncapped[FullTconts-1] = 24 + 733;
+    water_records(uncapped, 1, expected);
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(1, alloc_id, 1, 1, 60000, 0, 1);
     model.strobe(2, OutcomeNormal);
     expect_maps(model, "water fill map 3", expected, no_records);
-    expect_value("water fill rounds 3", model.rounds_run(), 1);
-    expect_value("water fill quantum 3", model.quantum(), 187656);
-    expect_value("water fill level 3", model.carried_level(), 187656);
+    expect_value("water fill finishing 3", model.finishing_round(), 1);
+    expect_value("water fill rounds 3", model.rounds_run(), 2);
+    expect_value("water fill quantum 3", model.quantum(), 187400);
+    expect_value("water fill level 3", model.carried_level(), 368904);
     expect_value("water fill unfinished 3", model.round_unfinished(), 0);
+    expect_value("water fill resume 3", model.resume_pointer(), 0);
+    expect_value("water fill turn 3", model.resume_turn_open(), 0);
     model.read_tcont(1023, read_back, found);
     expect_value("water fill deficit 3", read_back[9], 0);
 
-    // Map 4: F = 2,560,000 + 24 * 187,656 is 5,952 below 256 * (R - E_L),
-    // so the step up gives Q = 187,904, exactly 734 words again. From map 5
-    // on F meets the room and the quantum stays at L.
+    // Map 4: F = 2,560,000 + 24 * 368,904 exceeds 256 * (R - E_L) by
+    // 4,344,000, so the step down gives Q = 368,904 - 181,000 = 187,904,
+    // exactly 734 words for each uncapped slot in one round. From map 5 on F
+    // meets the room and the quantum stays at L.
+    for (int alloc_id = 1000; alloc_id < FullTconts; alloc_id++) uncapped[alloc_id] = 734;
+    water_records(uncapped, 0, expected);
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(2, alloc_id, 2, 1, 60000, 0, 1);
     model.strobe(3, OutcomeNormal);
@@ -1040,7 +1081,7 @@ module tb;
     // The minimum grant holds on the record: 15 surplus words on 5 guaranteed make a record of
     // 20, which passes, and 5 on 5 make one of 10, which does not
     facts[4] = '{alloc_id: 4, onu: 2, report: 0, demand: 100, max_words: 100, guaranteed: 5};
-    broken = good;
+    broken   = good;
     broken.push_back(record(4, 151, 20, 0, 0, 0));
     checks += 2;
     if (!check_map(broken, 200, 0, overhead, facts, 16, 0, 1, "record of 20"))
