@@ -647,6 +647,7 @@ task automatic test_fairness_near_grant();
   int maxima[int];
   int assured[int];
   bit mixed = $test$plusargs("mixed");
+  int special = (env.cfg.num_tcont > 500) ? 500 : env.cfg.num_tcont / 2;
   real first_fill;
   real worst;
   real lowest;
@@ -664,8 +665,8 @@ task automatic test_fairness_near_grant();
     assured[alloc_id] = 0;
   end
   if (!mixed) begin
-    weights[500] = 4;
-    maxima[500]  = 17;
+    weights[special] = 4;
+    maxima[special]  = 17;
   end
   surplus_provision(weights, maxima);
   surplus_first_map("fairness_near_grant", first_fill);
@@ -674,12 +675,14 @@ task automatic test_fairness_near_grant();
                       maxima, assured, 0, 1, worst, lowest);
   if (!mixed) begin
     $display(
-        "FIGURE fairness_near_grant Alloc-ID 500: %0d surplus words in 64 maps against a share of %0.1f, %0.2f quanta",
-        target_fair_measured[500], target_fair_share[500], target_fair_quanta[500]);
-    env.check(
-        target_fair_quanta[500] <= TargetFairnessQuanta, $sformatf(
-        "fairness_near_grant: Alloc-ID 500 is %0.2f quanta from its share", target_fair_quanta[500]
-        ));
+        "FIGURE fairness_near_grant Alloc-ID %0d: %0d surplus words in 64 maps against a share of %0.1f, %0.2f quanta",
+        special, target_fair_measured[special], target_fair_share[special],
+        target_fair_quanta[special]);
+    env.check(target_fair_quanta[special] <= TargetFairnessQuanta, $sformatf(
+              "fairness_near_grant: Alloc-ID %0d is %0.2f quanta from its share",
+              special,
+              target_fair_quanta[special]
+              ));
   end
 endtask
 
@@ -743,7 +746,7 @@ task automatic test_overload_steady();
       if (index == 0) first_fill = fill;
       else begin
         measured++;
-        if (fill < lowest) begin
+        if (lowest_frame < 0 || fill < lowest) begin
           lowest = fill;
           lowest_frame = env.open_map.frame;
         end
