@@ -850,6 +850,170 @@ task automatic test_surplus_example();
            env.errors);
 endtask
 
+// Lowest fill of the overloaded maps among `maps` maps from the next one, and the number of them
+// below the fill target
+task automatic surplus_fill_run(string label, int maps, output real lowest, output int low_maps,
+                                output int lowest_frame);
+  lowest = 100.0;
+  low_maps = 0;
+  lowest_frame = -1;
+  for (int index = 0; index < maps; index++) begin
+    real fill;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
+    end else if (target_overloaded(env.open_map)) begin
+      fill = target_fill(env.open_map);
+      if (env.verbose)
+        $display(
+            "%s: map of frame %0d fills %0.3f%%, %0d rounds%s, QUANTUM %0d",
+            label,
+            env.open_map.frame,
+            fill,
+            env.model.rounds_run(),
+            env.model.finishing_round() ? " with a finishing round" : "",
+            env.model.quantum()
+        );
+      if (fill < TargetFillPercent) low_maps++;
+      if (lowest_frame < 0 || fill < lowest) begin
+        lowest = fill;
+        lowest_frame = env.open_map.frame;
+      end
+    end
+    env.run_frames(1);
+  end
+endtask
+
+// A fair level below the minimum grant: 1,024 weight-1 T-CONTs, overhead 20 and G = 64, so each
+// is owed about 32 words a frame and is held most frames. G plus one burst's extras (85 words) is
+// far below 1% of the room, so every overloaded map must fill at least 99%.
+task automatic test_surplus_held_level();
+  int weights[int];
+  int maxima[int];
+  int low_maps;
+  int lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = (120 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  env.param_set(ParamMinGrant, 64);
+  surplus_onus(20, 20, 20, 20);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+  end
+  surplus_provision(weights, maxima);
+  env.run_frames(8);
+  surplus_fill_run("surplus_held_level", 120, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_held_level: %0.3f%% lowest fill of the overloaded maps among 120 (map of frame %0d), %0d maps below %0.1f%%, G = 64",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "surplus_held_level: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
+            lowest,
+            lowest_frame,
+            TargetFillPercent
+            ));
+  target_first_report("surplus_held_level");
+endtask
+
+// Maxima nested in five groups (1, 36, 143, 318 and 490 words, and 12 unlimited), overhead 4,
+// every T-CONT polled from the first map, so the first overloaded map starts from L = 0 with
+// every demand in place and each fresh round stops one more group
+task automatic test_surplus_nested_first();
+  int weights[int];
+  int maxima[int];
+  int bounds[6] = '{768, 928, 976, 1000, 1012, 1024};
+  int levels[6] = '{1, 36, 143, 318, 490, WordMax};
+  int low_maps;
+  int lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  env.param_set(ParamPollInterval, 1);
+  surplus_onus(4, 4, 4, 4);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+    for (int group = 5; group >= 0; group--)
+    if (alloc_id < bounds[group] * env.cfg.num_tcont / 1024) maxima[alloc_id] = levels[group];
+  end
+  surplus_provision(weights, maxima);
+  surplus_fill_run("surplus_nested_first", 16, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_nested_first: %0.3f%% lowest fill of the overloaded maps among the first 16 after the commit (map of frame %0d), %0d maps below %0.1f%%",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  target_first_report("surplus_nested_first");
+endtask
+
+// One burst's extras (360 words) below 1% of the frame but far above 1% of the room left for
+// data: 100 capped T-CONTs on ONUs of overhead 359, and 4 unlimited ones on ONUs of their own
+task automatic test_surplus_extras_room();
+  int  low_maps;
+  int  lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 359);
+  for (int onu = 0; onu < 104 && onu < env.cfg.num_onu; onu++) env.onu_set(onu, 0, 1);
+  for (int alloc_id = 0; alloc_id < 104 && alloc_id < env.cfg.num_onu; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id, SourceReport, 0, 0,
+                  (alloc_id < 99) ? 25 : (alloc_id == 99) ? 35 : WordMax, 1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+  env.run_frames(8);
+  surplus_fill_run("surplus_extras_room", 24, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_extras_room: %0.3f%% lowest fill of the overloaded maps among 24 (map of frame %0d), %0d maps below %0.1f%%, one burst's extras 360 words",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "surplus_extras_room: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
+            lowest,
+            lowest_frame,
+            TargetFillPercent
+            ));
+  target_first_report("surplus_extras_room");
+endtask
+
+// A capped T-CONT of weight 255 (maximum 5,000) among 1,023 of weight 1, then a commit that sets
+// its weight to 1: over the 64 maps from the commit every T-CONT stays within one quantum of its
+// share
+task automatic test_fairness_weight_commit();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  int last = env.cfg.num_tcont - 1;
+  real first_fill;
+  real worst;
+  real lowest;
+  env.cfg.watchdog_cycles = (30 + 64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+    assured[alloc_id] = 0;
+  end
+  weights[last] = 255;
+  maxima[last]  = 5000;
+  surplus_provision(weights, maxima);
+  surplus_first_map("fairness_weight_commit", first_fill);
+  env.run_frames(28);
+
+  env.wait_map_done();
+  weights[last] = 1;
+  env.tcont_set(last, last % env.cfg.num_onu, SourceReport, 0, 0, maxima[last], weights[last]);
+  env.commit();
+  env.run_frames(1);
+  target_fairness_run("fairness_weight_commit", 64, weights, maxima, assured, 0, 1, worst, lowest);
+  $display(
+      "FIGURE fairness_weight_commit Alloc-ID %0d: %0d surplus words in the 64 maps from the commit against a share of %0.1f, %0.2f quanta",
+      last, target_fair_measured[last], target_fair_share[last], target_fair_quanta[last]);
+endtask
+
 task automatic run_surplus_test(string name, output bit matched);
   matched = 1;
   case (name)
@@ -864,6 +1028,10 @@ task automatic run_surplus_test(string name, output bit matched);
     "fairness_near_grant": test_fairness_near_grant();
     "overload_steady": test_overload_steady();
     "surplus_example": test_surplus_example();
+    "surplus_held_level": test_surplus_held_level();
+    "surplus_nested_first": test_surplus_nested_first();
+    "surplus_extras_room": test_surplus_extras_room();
+    "fairness_weight_commit": test_fairness_weight_commit();
     default: matched = 0;
   endcase
 endtask
