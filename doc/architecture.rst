@@ -75,14 +75,14 @@ A rough budget for the worst frame at full size, in cycles:
      - 2,048
    * - fixed and assured sweeps
      - 4,096
-   * - a finishing round, five fresh rounds and their divisions
-     - 12,450
+   * - a finishing round, four fresh rounds and their divisions
+     - 10,400
    * - pack, two cycles per record plus ONU fetches
      - 2,400
    * - intake stealing cycles, one per allocation
      - 1,024
    * - total
-     - about 22,100
+     - about 20,000
 
 The measured figure is in the README.
 
@@ -229,8 +229,8 @@ Which ONUs E and E_L have already counted in this sweep is kept in the ONU word 
 256-bit flip-flop vectors with their decoders and 256-way read selects. The word has room beside
 the list heads, and the flags only matter while the ONU's burst is closed, when the list heads mean
 nothing. Every sweep of a map has its own tag: 0 for the fixed sweep, 1 for the assured sweep and
-one more for each round, of which a pass runs at most six (a finishing round and five fresh ones),
-so the tags reach 7. A 3-bit ``counted_sweep`` equal to the running tag
+one more for each round, of which a pass runs at most five (a finishing round and four fresh
+ones), so the tags reach 6. A 3-bit ``counted_sweep`` equal to the running tag
 says that E has counted the ONU in this sweep, and ``counted_level`` that E_L has too.
 
 .. list-table::
@@ -301,7 +301,7 @@ has been sized. That sweep still reads every slot from 0. It passes over the slo
 resume pointer (no grant, no deficit change) but counts them in the next weight sum, and it serves
 the open turn at the pointer. Fresh rounds then start from slot 0, and only the first of them
 offers probes and sets QUANTUM. The round counter counts fresh rounds only, up to ``max_rounds``
-(5), so a finishing round that grants little costs no fresh round, and the level is set by
+(4), so a finishing round that grants little costs no fresh round, and the level is set by
 whichever round a pass starts with. A round is counted as unfinished from its launch until the
 sweep reports that it reached slot N-1, so a round cut off by an abandon is finished in the next
 pass.
@@ -314,9 +314,12 @@ so such a slot could not be served by a later round of it anyway, and keeping it
 extras in the next quantum would shrink that quantum for the slots that can use it. A cut
 always takes the room to 0, so the rounds end at a cut exactly when they run out of room.
 
-A slot stopped by its maximum with demand left keeps gathering. The stage offers it the same
-allowance as an open slot, and the grant step writes back the lesser of that and 256M. A whole
-grant of the maximum with demand left takes the same bound on what is left of its allowance.
+A slot stopped by its maximum with demand left keeps gathering, but never beyond the deficit it
+had when the rounds began. The assured sweep copies every slot's deficit into ``deficit_start``
+in the state lane, the stage offers a stopped slot the same allowance as an open one, and the
+grant step writes back the lesser of that allowance and ``deficit_start``. A whole grant of the
+maximum with demand left takes the same bound on what is left of its allowance. The field costs
+24 bits of the state lane, whose macros grow from 128 and 32 bits wide to 128 and 64.
 
 We got here in five steps, each forced by a failing test. One quantum per pass, sized from the
 frame, filled half the frame when most of the weight was capped at low maxima (overload_mixed).
@@ -332,7 +335,7 @@ minimum waits in the deficit, and the first fresh round starts from the level of
 Three more changes came from cases at the ports. A slot whose burst could not fit was cut with
 nothing granted and stopped the rounds in every later pass, so such a slot is now passed by. A
 T-CONT with a maximum just above G and a share just below it lost what it had gathered, so a slot
-stopped at its maximum keeps gathering up to one more maximum. Weight-1 populations left room idle
+stopped at its maximum keeps what it carried into the pass and gathers up to it again. Weight-1 populations left room idle
 when a later quantum was below a word, so a later round now rounds up by a word a slot, and a
 finishing round no longer uses up a fresh round. The measured deviations are in the README and the
 known issues.

@@ -286,9 +286,11 @@ The other three were gaps in the specification, which now settles them.
        over 64 frames, 27.7 quanta off (32 with weights 1 to 16 and low maxima).
      - high
      - A whole grant of the remaining maximum with demand left keeps the rest of the allowance up
-       to one more maximum, and a slot stopped there gathers its quantum on every later visit up
-       to the same bound.
-     - ``fairness_near_grant`` (and with ``+mixed``), ``sweep_steady`` unit test
+       to the deficit the slot had when the rounds began, and a slot stopped there gathers its
+       quantum on every later visit up to the same bound, so a T-CONT capped at the level (weight
+       7, maximum 40, 3 words assured) gathers nothing that a quiet window could let it spend.
+     - ``fairness_near_grant`` (and with ``+mixed``), ``fairness_mixed``, ``sweep_steady`` unit
+       test
    * - Weight-1 T-CONTs under steady overload: a finishing round at 0.56 words granted nothing but
        took one of the four rounds, the first fresh round stepped below the level, and later
        rounds of a fraction of a word left every slot short of its next word because the
@@ -296,7 +298,5 @@ The other three were gaps in the specification, which now settles them.
      - high
      - A later round divides 256(R - E + n) by W, n the slots in W, so every slot can round up by
        a word and the room runs out within the round. The finishing round does not count among
-       the fresh rounds, of which five may run, which also finds the level of maxima nested in
-       five groups in the first map after reset.
-     - ``overload_steady``, ``overload_nested`` and ``surplus_level`` first maps, ``sweep_steady``
-       unit test
+       the four fresh rounds, since it completes a round that an earlier pass started.
+     - ``overload_steady``, ``overload_nested`` first map, ``sweep_steady`` unit test

@@ -264,7 +264,7 @@ every slot once.
    * - assured sweep
      - slots 0 to N-1: hints and assured grants
    * - surplus
-     - a finishing round when a round is unfinished, then up to five fresh rounds, each a sweep in
+     - a finishing round when a round is unfinished, then up to four fresh rounds, each a sweep in
        slot order
    * - pack
      - records are streamed to the framer, then ``map_done``
@@ -685,14 +685,15 @@ level L, every deficit and every allowance. These fields are 24 bits wide and sa
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs and L
 keeps its value. Otherwise the pass runs a finishing round when a round is unfinished, and then
-up to five fresh rounds. A round visits slots in index order with one quantum. A fresh round
+up to four fresh rounds. A round visits slots in index order with one quantum. A fresh round
 visits every slot from 0 to N-1. A round that the room stopped before its last slot is
 unfinished, and the next pass that runs surplus rounds finishes it before anything else: its
 first round visits only the slots from the resume pointer P to N-1, at the quantum of the
 unfinished round. Slots below P are passed over in that round (no grant, no change to their
 deficit). Fresh rounds follow. The round after round r runs when round r reached slot N-1 and
-ended with W above 0 and R above 0, and when fewer than five fresh rounds have run in the pass.
-The finishing round does not count among the five. So each round, whichever pass it ends in,
+ended with W above 0 and R above 0, and when fewer than four fresh rounds have run in the pass.
+The finishing round does not count among the four, because it completes a round that an earlier
+pass started, so a pass starts at most four rounds. So each round, whichever pass it ends in,
 gives every slot one visit at its quantum (the one exception, a probe that takes the last of the
 room, is given below).
 
@@ -700,7 +701,8 @@ Grants of one visit
 ^^^^^^^^^^^^^^^^^^^
 
 For a visited eligible slot of weight w, with data words so far x, demand D, maximum M and
-deficit d, the remaining words are D - x and M - x. The allowance of the visit is
+deficit d, the remaining words are D - x and M - x. The slot's deficit as the assured sweep of the
+pass left it, before any surplus round, is d_s. The allowance of the visit is
 A = d + w * Q, or d alone for the slot at P in a finishing round when the unfinished round ended
 by cutting that slot (its turn is open), because the cut round already added its quantum. The
 candidate of an allowance A is c(A) = min(floor(A / 256), D - x, M - x). A candidate passes the
@@ -725,23 +727,26 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
 
   After a grant g, the deficit becomes:
 
-  * the lesser of A - 256 * g and 256 * M when g = M - x and D - x > g (the grant takes the whole
+  * the lesser of A - 256 * g and d_s when g = M - x and D - x > g (the grant takes the whole
     remaining maximum and demand is left);
   * 0 when g = D - x and x + g >= G (the grant takes the whole remaining demand);
   * the lesser of A - 256 * g and 256 * g when g = D - x and x + g < G;
   * A - 256 * g otherwise.
 
 * Otherwise, when the weight is above 0 and the slot's maximum has stopped it with demand left
-  (M <= x and D > x), the deficit becomes the lesser of A and 256 * M. Any other slot of weight
+  (M <= x and D > x), the deficit becomes the lesser of A and d_s. Any other slot of weight
   above 0 keeps its deficit, and a slot of weight 0 has its deficit set to 0.
 
-A T-CONT stopped at its maximum keeps gathering its quanta, up to one more whole maximum. Its
-share can lie below its maximum although one frame's grant reaches it (a maximum of 17 words
-with G = 16 and a share of 15.4 words a frame is taken whole every few frames), so what it
-gathers in the later rounds of such a frame is still owed to it. A T-CONT whose record stays below
-G takes its whole demand only every few frames in the same way, and keeps what it gathered
-beyond its grant, up to one more such grant. A T-CONT whose demand a grant has met in full and
-at G or more is owed nothing more, and its deficit is cleared.
+A T-CONT stopped at its maximum is owed, once the pass is over, what it was owed when the pass
+began less what it took beyond the quanta of the pass, and never more: the quanta of a frame that
+its maximum keeps it from taking are not owed to it, because its share of that frame is its
+maximum. So it keeps the rest of its allowance up to d_s and gathers later quanta of the pass up
+to d_s again. Its share can lie below its maximum although one frame's grant reaches it (a
+maximum of 17 words with G = 16 and a share of 15.4 words a frame is taken whole every few
+frames), and then what it carried into the pass and did not use stays owed. A T-CONT whose
+record stays below G takes its whole demand only every few frames in the same way, and keeps
+what it gathered beyond its grant, up to one more such grant. A T-CONT whose demand a grant has
+met in full and at G or more is owed nothing more, and its deficit is cleared.
 
 A slot passed by for want of room keeps its allowance, so it loses nothing by its place in the
 ring, and the room that it cannot use goes to the slots after it. It is left out of W, E and the
@@ -841,15 +846,17 @@ words and slots 1,000 to 1,023 uncapped, 256 bursts of 40 overhead words and a D
 G = 16 and F = 38,880.
 
 The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
-Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and,
-because demand is left, keeps a deficit of 2,560 (one more whole maximum). An uncapped one takes
+Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and keeps
+a deficit of 0, its deficit when the rounds began, since the round offered it more than its
+maximum. An uncapped one takes
 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000 on the capped
 slots and 624 on the others, and leaves R = 16,992 with W = 24, n = 24 and E = 0. Round 2 has
 Q = floor(256 * 17,016 / 24) = 181,504 (709 words). Each uncapped slot's allowance is 181,752, so
 slots 1,000 to 1,022 take 709 words each and slot 1,023 is cut to the 685 words left. It keeps a
 deficit of 6,392 with its turn open, and round 2 is unfinished. L is now 188,408.
 
-The second map sizes its first fresh round at level L. The capped slots add 2,560 each to F. The
+The second map sizes its first fresh round at level L. The capped slots take their whole
+maximum at that level and add 2,560 each to F. The
 uncapped ones are short, at A_L = 248 + 188,408 = 188,656, except slot 1,023, whose open turn
 gives it A_L = 6,392 + 188,408 = 194,800. So F = 2,560,000 + 23 * 188,656 + 194,800 = 7,093,888,
 E_L = 11,264 and W_L = 24. F exceeds 256 * (R - E_L) = 7,069,696 by 24,192, and the step down

@@ -69,7 +69,7 @@ package olv_pkg;
       hint_depth: 2,
       quiet_depth: 4,
       ploam_depth: 8,
-      max_rounds: 5,
+      max_rounds: 4,
 `ifdef OLV_BUILD_CO
       build: BuildCo
 `else
@@ -130,6 +130,7 @@ package olv_pkg;
     logic [FracW-1:0]    fixed_frac;
     logic [FracW-1:0]    assured_frac;
     logic [DeficitW-1:0] deficit;
+    logic [DeficitW-1:0] deficit_start;
     logic [WordW-1:0]    hist0;
     logic [WordW-1:0]    hist1;
     logic [WordW-1:0]    hist2;
@@ -312,7 +313,7 @@ package olv_pkg;
     logic [WordW-1:0]    rem_least;
     logic [WordW-1:0]    need;
     logic                stop_at_max;
-    logic [DeficitW-1:0] max_units;
+    logic [DeficitW-1:0] deficit_start;
     logic [WordW-1:0]    probe_words;
   } sp_offer_t;
 

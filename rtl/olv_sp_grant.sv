@@ -5,7 +5,8 @@
 // left after the extras would still pass it. The grant half, in the second cycle, picks the
 // outcome (held below the minimum grant, granted whole, cut to what fits, or passed by when no
 // record of the slot fits) and the deficit that stays. A slot stopped at its maximum with demand
-// left keeps its allowance up to one more whole maximum. The deficit is not on the room loop.
+// left keeps its allowance up to its deficit at the start of the rounds, so it is owed what its
+// maximum kept it from taking but never gathers beyond it. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -67,21 +68,21 @@ module olv_sp_grant
   assign taken = fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
 
-  // A whole grant of the maximum with demand left keeps up to one more maximum. A whole grant of
-  // the demand clears the deficit once the record reaches G, and below G keeps up to one more
-  // such grant.
+  // A whole grant of the maximum with demand left keeps up to the deficit the rounds started with.
+  // A whole grant of the demand clears the deficit once the record reaches G, and below G keeps
+  // up to one more such grant.
   always_comb begin
     if (offer.stop_at_max) begin
-      whole_cap = offer.max_units;
+      whole_cap = offer.deficit_start;
     end else begin
       whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
     end
   end
   assign whole_left = (left < whole_cap) ? left : whole_cap;
 
-  // A slot stopped at its maximum with demand left gathers its quantum all the same
+  // A slot stopped at its maximum with demand left gathers its quantum up to the same bound
   assign kept = !offer.stop_at_max ? deficit :
-      ((offer.allowance < offer.max_units) ? offer.allowance : offer.max_units);
+      ((offer.allowance < offer.deficit_start) ? offer.allowance : offer.deficit_start);
 
   always_comb begin
     grant = '0;
@@ -172,25 +173,25 @@ module olv_sp_grant
     known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
         grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
 
-  // A whole remainder of the maximum with demand left keeps up to one more maximum; one of the
-  // demand clears the deficit on a record that reaches G and otherwise keeps at most one more
+  // A whole remainder of the maximum with demand left keeps up to the starting deficit; one of
+  // the demand clears the deficit on a record that reaches G and otherwise keeps at most one more
   // such grant
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
         grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
-        && (offer.stop_at_max ? (grant.deficit == offer.max_units
+        && (offer.stop_at_max ? (grant.deficit == offer.deficit_start
               || grant.deficit == offer.allowance - {grant.data, FracShift'(0)})
             : grant.data >= offer.need ? grant.deficit == '0
             : grant.deficit <= {grant.data, FracShift'(0)}));
 
-  // A slot stopped at its maximum with demand left gathers up to one more maximum, and any other
-  // stopped slot keeps its deficit
+  // A slot stopped at its maximum with demand left gathers up to its starting deficit, and any
+  // other stopped slot keeps its deficit
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? grant.deficit <= offer.max_units && grant.deficit <= offer.allowance
-          && (grant.deficit == offer.max_units || grant.deficit == offer.allowance)
+        ? grant.deficit <= offer.deficit_start && grant.deficit <= offer.allowance
+          && (grant.deficit == offer.deficit_start || grant.deficit == offer.allowance)
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :

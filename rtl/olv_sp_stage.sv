@@ -4,7 +4,7 @@
 // above 0 whose poll age is due) or, when it is open for surplus, its allowance: the deficit plus
 // the weighted quantum, both in 1/256 of a word. An eligible slot of some weight that its demand or
 // maximum has stopped is offered its allowance too, since one stopped at its maximum with demand
-// left keeps gathering. The sweep engine multiplies weight and quantum as the entry lands, so
+// left gathers again up to its deficit at the start of the rounds. The sweep engine multiplies weight and quantum as the entry lands, so
 // that the multiplier and this add sit in different cycles.
 
 module olv_sp_stage
@@ -65,7 +65,7 @@ module olv_sp_stage
     offer.keep = keep;
     if (drr || keep) begin
       offer.allowance = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
-      offer.max_units = {conf.max_words, FracW'(0)};
+      offer.deficit_start = state.deficit_start;
     end
     if (drr) begin
       offer.rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
@@ -96,7 +96,7 @@ module olv_sp_stage
   olv_sp_stage_stop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.stop_at_max |-> (offer.eligible || offer.keep) && rem_demand > rem_max
-        && offer.max_units == {conf.max_words, FracW'(0)});
+        && offer.deficit_start == state.deficit_start);
 
   olv_sp_stage_probe_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -313,6 +313,9 @@ module olv_sweep_charge
       end
       SweepAssured: begin
         offer_d.state = assured_state;
+
+        // The rounds bound what a slot stopped at its maximum gathers by this deficit
+        offer_d.state.deficit_start = assured_state.deficit;
         offer_d.words = assured_words;
         offer_d.request = (assured_words != '0);
         offer_d.events.hint_drop = hint_drop;

@@ -16,6 +16,7 @@ package sp_ref;
     bit          allocated;
     int unsigned poll_age;
     int unsigned deficit;
+    int unsigned deficit_start;
   } slot_t;
 
   typedef struct {
@@ -109,12 +110,12 @@ package sp_ref;
     allowance = open_turn ? longint'(slot.deficit) :
         allowance_at(slot.deficit, slot.weight, quantum);
 
-    // A slot stopped at its maximum with demand left gathers up to one more maximum. Any other
-    // stopped slot keeps what it is owed, unless its weight is 0.
+    // A slot stopped at its maximum with demand left gathers up to its deficit at the start of
+    // the rounds. Any other stopped slot keeps what it is owed, unless its weight is 0.
     if (!open_for_surplus(slot)) begin
       if (slot.weight == 0) result.deficit = 0;
       else if (maximum_left(slot) == 0 && demand_left(slot) > 0)
-        result.deficit = int'(least(allowance, 256 * longint'(slot.maximum)));
+        result.deficit = int'(least(allowance, slot.deficit_start));
       else result.deficit = slot.deficit;
       return result;
     end
@@ -146,12 +147,12 @@ package sp_ref;
     result.alloc = 1;
     result.data = int'(grant);
 
-    // A whole grant of the maximum with demand left keeps up to one more maximum. One of the
-    // demand clears the deficit once the record meets G, and below G keeps up to one more such
-    // grant.
+    // A whole grant of the maximum with demand left keeps up to the deficit the rounds started
+    // with. One of the demand clears the deficit once the record meets G, and below G keeps up
+    // to one more such grant.
     rest = allowance - 256 * grant;
     if (grant == maximum_left(slot) && demand_left(slot) > grant) begin
-      rest = least(rest, 256 * longint'(slot.maximum));
+      rest = least(rest, slot.deficit_start);
     end else if (grant == demand_left(slot)) begin
       whole = longint'(slot.words) + grant >= min_grant;
       rest  = whole ? 0 : least(rest, 256 * grant);

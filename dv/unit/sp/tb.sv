@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned NumTcont = 16;
   localparam int unsigned NumOnu = 4;
   localparam int unsigned FrameWords = 4000;
-  localparam int unsigned MaxRounds = 5;
+  localparam int unsigned MaxRounds = 4;
   localparam int unsigned RoundPasses = 3000;
   localparam int unsigned PopulationPasses = 40;
   localparam int unsigned SizePasses = 4000;
@@ -368,6 +368,7 @@ module tb;
   int unsigned     tc_max          [NumTcont];
   int unsigned     tc_demand       [NumTcont];
   int unsigned     tc_deficit      [NumTcont];
+  int unsigned     tc_deficit_start[NumTcont];
   int unsigned     tc_poll_age     [NumTcont];
   int unsigned     tc_words        [NumTcont];
   bit              tc_allocated    [NumTcont];
@@ -410,6 +411,7 @@ module tb;
     view.allocated = tc_allocated[slot];
     view.poll_age = tc_poll_age[slot];
     view.deficit = tc_deficit[slot];
+    view.deficit_start = tc_deficit_start[slot];
     return view;
   endfunction
 
@@ -582,6 +584,7 @@ module tb;
 
     // Sums of the assured sweep, in slot order. A slot at or past the resume pointer of an
     // unfinished round is taken at L + Q_f, except the slot whose turn is open.
+    foreach (tc_deficit_start[slot]) tc_deficit_start[slot] = tc_deficit[slot];
     frame_sums = '{default: 0};
     frame_sums.shortfall = model_shortfall;
     frame_sums.room = model_room;

@@ -32,7 +32,7 @@ module tb;
       hint_depth: 2,
       quiet_depth: 4,
       ploam_depth: 8,
-      max_rounds: 5,
+      max_rounds: 4,
       build: Build
   };
 
@@ -342,6 +342,7 @@ module tb;
     state.assured_frac = FracW'(pick(0, 255));
     state.deficit = chance(60) ? '0 :
         chance(10) ? DeficitW'(pick(MaxDeficit - 500, MaxDeficit)) : DeficitW'(pick(0, 2000));
+    state.deficit_start = DeficitW'(pick(0, 2000));
     state.hist0 = WordW'(pick(0, 300));
     state.hist1 = WordW'(pick(0, 300));
     state.hist2 = WordW'(pick(0, 300));
@@ -582,6 +583,7 @@ module tb;
     view.allocated = entry.state.alloc;
     view.poll_age = entry.state.poll_age;
     view.deficit = entry.state.deficit;
+    view.deficit_start = entry.state.deficit_start;
     return view;
   endfunction
 
@@ -792,8 +794,10 @@ module tb;
       end
       if (!eligible(slot)) begin
         forget_credit(slot);
+        image_tc[slot].state.deficit_start = image_tc[slot].state.deficit;
         continue;
       end
+      image_tc[slot].state.deficit_start = image_tc[slot].state.deficit;
       credit = credit_words(int'(image_tc[slot].state.assured_frac), int'(conf.assured_rate), frac);
       image_tc[slot].state.assured_frac = FracW'(frac);
       demand = int'(image_tc[slot].state.demand);
