@@ -43,7 +43,7 @@ below then holds with N and the ONU count replaced.
      - PLOAMu request table entries
    * - ``max_rounds``
      - 4
-     - surplus rounds per map
+     - fresh surplus rounds per pass, after a finishing round if one runs
    * - ``build``
      - sr or co
      - co adds the schedule-hint port
@@ -809,9 +809,11 @@ it, the quantum of the first fresh round is:
 * otherwise (L = 0, or W_L = 0 and 256 * E_L + F > 256 * R) floor((256 * (R - E) - S) / W),
   floored at 0, or 0 when W = 0.
 
-The words granted as a function of the quantum are concave, so both steps land at or below the
-room, apart from whole-word rounding, which the cut absorbs. The first fresh round has this
-quantum also after a finishing round, whose grants F already counts.
+While no T-CONT is held below G, the words granted as a function of the quantum are concave, so
+both steps land at or below the room, apart from whole-word rounding, which the later rounds
+absorb. A T-CONT held below G takes nothing until its allowance reaches G, which can make the
+step down land below the level, at 0 in the worst case. The first fresh round has this quantum
+also after a finishing round, whose grants F already counts.
 
 Later rounds
 ^^^^^^^^^^^^
@@ -875,11 +877,23 @@ maximum allow it gets the same number of words per unit of weight, and one that 
 maximum stops below that level gets exactly what it can take. One quantum of a T-CONT is the
 larger of its weight times the largest round quantum of the frames measured and G, since a record
 below G is held back. Over 64 overloaded frames of a steady population every T-CONT stays within
-one quantum of its share. Every overloaded map, the first after a reset or a commit included,
-grants at least 99% of the words not spent on overhead or quiet windows, whatever the weights and
-maxima, as long as the minimum grant plus one burst's extras is below 1% of the room. A cut or a
-slot passed by for want of room can leave that much unused, so a larger minimum grant lowers the
-bound by as much.
+one quantum of its share, with one exception: a T-CONT whose share of a frame is below G takes
+its surplus in records of G or more every few frames, so at either end of the 64 frames it can be
+up to G plus its weight times the largest round quantum, less a word, from its share.
+
+Call the words of a map not spent on overhead or quiet windows its data room. Every overloaded
+map, the first after a commit included, grants at least 99% of its data room, whatever the weights
+and maxima, when all of the following hold:
+
+* The minimum grant plus one burst's extras is below 1% of the data room. A cut or a slot passed
+  by for want of room can leave that much unused.
+* Every T-CONT that takes surplus has a share of at least G words a frame, or its whole remaining
+  demand or maximum. T-CONTs held below G gather their quanta without using them, and four fresh
+  rounds can end with their allowances still short of G and room idle.
+* In the first map after a reset, whose first fresh round starts from zero, four rounds of water
+  filling reach the level. Maxima nested in more groups than the rounds can leave room idle that
+  a later round would have filled. From the second map on, the first fresh round starts from the
+  carried level.
 
 The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
 round is shown in QUANTUM and the level L in LEVEL.
