@@ -224,6 +224,7 @@ package olv_model_pkg;
     int quiet_prefix_words;
     int weight_sum;
     int slot_count;
+    int deficit_start[];
     int pending_extras;
     longint deficit_sum;
     longint level_words;
@@ -268,7 +269,7 @@ package olv_model_pkg;
       this.cmd_depth = cmd_depth;
       this.quiet_depth = quiet_depth;
       this.ploam_depth = ploam_depth;
-      this.max_rounds = 5;
+      this.max_rounds = 4;
       this.co = co;
       shadow_tcont = new[num_tcont];
       live_tcont = new[num_tcont];
@@ -1263,10 +1264,12 @@ package olv_model_pkg;
       latest_start = resume;
       if (pass_shortfall || room == 0) return;
       first_quantum = level_quantum();
+      deficit_start = new[num_tcont];
+      foreach (deficit_start[slot]) deficit_start[slot] = slot_state[slot].deficit;
 
       // The turn left open by a cut lasts until the finishing round reaches its slot
       open_start = turn_open;
-      turn_open = 0;
+      turn_open  = 0;
 
       for (int round = 1;; round++) begin
         int start = 0;
@@ -1394,14 +1397,10 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        // Whole remaining maximum with demand left keeps up to one more maximum; whole demand
-        // below G keeps up to one more such grant
+        // Whole remaining maximum with demand left keeps up to what it was owed when the rounds
+        // began; whole demand below G keeps up to one more such grant
         if (words == max_words - granted && demand - granted > words)
-          slot_state[slot].deficit = min2(
-              allowance - FractionScale * words,
-              saturate_fraction(
-                  longint'(FractionScale) * max_words)
-          );
+          slot_state[slot].deficit = min2(allowance - FractionScale * words, deficit_start[slot]);
         else if (words == demand - granted && granted + words >= min_grant)
           slot_state[slot].deficit = 0;
         else if (words == demand - granted)
@@ -1410,9 +1409,8 @@ package olv_model_pkg;
       end else if (conf.weight == 0) begin
         slot_state[slot].deficit = 0;
       end else if (max_words <= granted && demand > granted) begin
-        // Stopped at its maximum with demand left: still gathering
-        slot_state[slot].deficit =
-            min2(allowance, saturate_fraction(longint'(FractionScale) * max_words));
+        // Stopped at its maximum with demand left: gathering up to what it was owed at the start
+        slot_state[slot].deficit = min2(allowance, deficit_start[slot]);
       end
     endfunction
 

@@ -846,7 +846,8 @@ module tb;
 
     // Map 2 from L = 0: E = 11,264 for 256 bursts and 1,024 DBRu words, so
     // Q = floor(256 * 27,616 / 1,024) = 6,904. A capped slot takes its 10
-    // words with demand left and keeps 2,560, one more maximum. An uncapped
+    // words with demand left and keeps 0, its deficit when the rounds began,
+    // and gathers nothing more in round 2. An uncapped
     // slot takes 26 and keeps 248. Round 2 has R = 16,992, W = n = 24, E = 0
     // and Q = floor(256 * 17,016 / 24) = 181,504, so slots 1,000 to 1,022 take
     // 709 more and slot 1,023 is cut to the last 685 (deficit 6,392, turn
@@ -871,9 +872,10 @@ module tb;
     model.read_tcont(1023, read_back, found);
     expect_value("water fill deficit 2", read_back[9], 6392);
     model.read_tcont(5, read_back, found);
-    expect_value("water fill capped deficit 2", read_back[9], 2560);
+    expect_value("water fill capped deficit 2", read_back[9], 0);
 
-    // Map 3: at L = 188,408 a capped slot adds 2,560 to F, an uncapped one
+    // Map 3: at L = 188,408 a capped slot takes its maximum and adds 2,560 to
+    // F, an uncapped one
     // its allowance of 188,656, and slot 1,023 at P with its turn open
     // 194,800, so F = 7,093,888 exceeds 256 * (R - E_L) = 7,069,696 by 24,192
     // with W_L = 24, and Q = 188,408 - 1,008 = 187,400. The finishing round
@@ -913,7 +915,7 @@ module tb;
     model.read_tcont(1023, read_back, found);
     expect_value("water fill deficit 4", read_back[9], 0);
     model.read_tcont(5, read_back, found);
-    expect_value("water fill capped deficit 4", read_back[9], 2560);
+    expect_value("water fill capped deficit 4", read_back[9], 0);
     for (int alloc_id = 0; alloc_id < FullTconts; alloc_id++)
       model.status(3, alloc_id, 3, 1, 60000, 0, 1);
     model.strobe(4, OutcomeNormal);
