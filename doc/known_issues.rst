@@ -86,6 +86,40 @@ without failing.
        from the carried level. A temporary assertion in the model never saw a later round with E
        above 0 over 12 tests. The logic (per-ONU flags of the round sweeps, an adder) was left in
        place, since the specification states E for every round.
+   * - The first overloaded map after reset fills 97.509% in ``surplus_level``, against 99%
+     - Its maxima are nested in six groups, and from a level of 0 each of the four fresh rounds
+       stops about one group, so the room left after the fourth stays idle. Every later map fills
+       100%. The line is ``known:``.
+   * - A fair level below the minimum grant leaves up to 12% of the room idle
+       (``surplus_held_level``: 88.243% at worst in 120 maps, against 99%)
+     - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a
+       frame and is held most frames. The first fresh round steps down to 0 and the later rounds
+       are sized over W and n of every open slot, held ones included, so four rounds hand out only
+       the share of the T-CONTs already at G. The specification promises 99% here, since G plus
+       one burst's extras (85 words) is below 1% of the room. The line is ``known:``.
+   * - Maxima nested in five groups leave the first overloaded map at 88.944%
+       (``surplus_nested_first``, against 99%)
+     - From a level of 0 each fresh round stops one group, and the fifth group would need a
+       fifth round, which the four-round budget of the requirements does not allow. Later maps
+       start from the carried level and fill 100%. The line is ``known:``.
+   * - Burst extras large against the room for data leave 12.8% of it idle
+       (``surplus_extras_room``: 87.153%, against 99%)
+     - With overhead 359, 100 capped T-CONTs on ONUs of their own leave 370 words, too few for a
+       record of G on a new burst of 360 extra words, so the four unlimited T-CONTs are passed by
+       and the words stay idle. One burst's extras is below 1% of the frame but 12% of the 2,980
+       words that the target counts. The line is ``known:``.
+   * - Surplus fairness of T-CONTs whose share lies just below their maximum, weights 1 to 16
+       with 40% of the maxima between 4 and 40 words (``fairness_near_grant`` with ``+mixed``):
+       2.10 quanta at worst with seed 2, 1.20 to 1.26 with seeds 3 to 5, against one quantum
+     - A T-CONT stopped at its maximum gathers later quanta only up to its deficit at the start of
+       the rounds, so the quanta of the frames in which it reaches its maximum are not owed to it,
+       while its share over 64 frames lies below its maximum. Alloc-ID 1012 (weight 8, maximum
+       32) ends 67.2 words behind (1,980 surplus words against 2,047.2). The seed 2 line is
+       ``known:``.
+   * - The sweep unit test at full size does not reach its scenario of extras owed for
+       passed-over slots with seed 3 (``sweep_steady 3``)
+     - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
+       stays as ``known:`` and seed 4, which reaches the scenario, runs beside it.
    * - Setup slack of co before placement is +67.3 ps, and its worst path (through the demand
        update into the sweep's join store) moves by up to about 190 ps with changes elsewhere
      - A split of the sweep's write-back stage into its own module proved equal to the RTL but
