@@ -290,3 +290,32 @@ The other three were gaps in the specification, which now settles them.
      - ``map_abort`` is asserted once as the block leaves reset, in the third cycle after
        ``rst_n`` rises, whether or not a map was cut.
      - ``reset_pack``, ``stress_reset``, ``olv_emit`` reset-abort assertions
+   * - A T-CONT whose burst needs 361 extra words, with 376 words left after the fixed grants, was
+       cut with a grant of 0. The rounds ended at it and every later pass's finishing round
+       resumed there, so a T-CONT after it on an open burst got nothing and the room stayed idle.
+       With a minimum grant above the frame no map granted anything from the third on.
+     - high
+     - A slot whose least passing record does not fit in the room left is passed by: it keeps its
+       allowance, the resume pointer stays, the round goes on, and the slot sits out the next
+       round's W, n and E. A cut always grants the rest of the room.
+     - ``surplus_unfit``, ``surplus_unfit_large``, ``sweep_tight`` unit test
+   * - A T-CONT of weight 4 with a maximum of 17 and a share of 15.4 words a frame (G = 16) took
+       its maximum every second frame, which cleared its deficit, and gathered none of the later
+       rounds' quanta in the frames it reached its maximum: 544 words against a share of 987
+       over 64 frames, 27.7 quanta off (32 with weights 1 to 16 and low maxima).
+     - high
+     - A whole grant of the remaining maximum with demand left keeps the rest of the allowance up
+       to the deficit the slot had when the rounds began, and a slot stopped there gathers its
+       quantum on every later visit up to the same bound, so a T-CONT capped at the level (weight
+       7, maximum 40, 3 words assured) gathers nothing that a quiet window could let it spend.
+     - ``fairness_near_grant`` (and with ``+mixed``), ``fairness_mixed``, ``sweep_steady`` unit
+       test
+   * - Weight-1 T-CONTs under steady overload: a finishing round at 0.56 words granted nothing but
+       took one of the four rounds, the first fresh round stepped below the level, and later
+       rounds of a fraction of a word left every slot short of its next word because the
+       deficits carried equal fractions. Every third map filled about 98.7%.
+     - high
+     - A later round divides 256(R - E + n) by W, n the slots in W, so every slot can round up by
+       a word and the room runs out within the round. The finishing round does not count among
+       the four fresh rounds, since it completes a round that an earlier pass started.
+     - ``overload_steady``, ``overload_nested`` first map, ``sweep_steady`` unit test

@@ -69,13 +69,14 @@ without failing.
    * - The surplus unit test measures but does not bound how soon a round starts
      - A sized round starts at most 29 cycles after the sweep before it in ``sp_size``. The
        specification gives no figure, so the test checks none beyond its watchdog.
-   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.12 quanta
+   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.14 quanta
        from the max-min fair share at worst, against one quantum
-     - A T-CONT of weight 6 at about 2.6 words per unit of weight reaches 16 words only every
-       second frame, so it takes about 29 words at a time and is nearly a whole grant ahead of
-       or behind its share at either end of a 64-frame window. One quantum is the larger of its
-       weight times the largest round quantum (15.6 words) and G (16), while a held T-CONT can be
-       off by up to G plus its weight times the quantum, less a word. The test stays in the
+     - A T-CONT of weight 6 with a share of 14.8 words a frame reaches 16 words only every second
+       frame, so it takes about 30 words at a time and is nearly a whole grant ahead of or behind
+       its share at either end of a 64-frame window (Alloc-ID 693, 964 surplus words against a
+       share of 945.7). One quantum is the larger of its weight times the largest round quantum
+       (15.2 words) and G (16), while a held T-CONT can be off by up to G plus its weight times
+       the quantum, less a word. The test stays in the
        regression as ``known:``. An earlier rule for a later round's extras happened to give 0.61
        quanta here but left 2.8% of the room idle in ``surplus_record 2``, so it was not kept.
    * - The sweep still gathers the extras of a later round, which the rules leave at 0 but for
@@ -85,11 +86,40 @@ without failing.
        from the carried level. A temporary assertion in the model never saw a later round with E
        above 0 over 12 tests. The logic (per-ONU flags of the round sweeps, an adder) was left in
        place, since the specification states E for every round.
-   * - The first map after reset can fill less than 99%
-     - The specification's fill bound starts at the second map of a steady population. The
-       nested population of ``surplus_level`` fills 97.450% in its first map after reset, since
-       four rounds from zero do not find its level; ``surplus_record`` fills its first map at both
-       weight ranges.
+   * - The first overloaded map after reset fills 97.509% in ``surplus_level``, against 99%
+     - Its maxima are nested in six groups, and from a level of 0 each of the four fresh rounds
+       stops about one group, so the room left after the fourth stays idle. Every later map fills
+       100%. The line is ``known:``.
+   * - A fair level below the minimum grant leaves up to 12% of the room idle
+       (``surplus_held_level``: 88.243% at worst in 120 maps, against 99%)
+     - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a
+       frame and is held most frames. The first fresh round steps down to 0 and the later rounds
+       are sized over W and n of every open slot, held ones included, so four rounds hand out only
+       the share of the T-CONTs already at G. The specification promises 99% here, since G plus
+       one burst's extras (85 words) is below 1% of the room. The line is ``known:``.
+   * - Maxima nested in five groups leave the first overloaded map at 88.944%
+       (``surplus_nested_first``, against 99%)
+     - From a level of 0 each fresh round stops one group, and the fifth group would need a
+       fifth round, which the four-round budget of the requirements does not allow. Later maps
+       start from the carried level and fill 100%. The line is ``known:``.
+   * - Burst extras large against the room for data leave 12.8% of it idle
+       (``surplus_extras_room``: 87.153%, against 99%)
+     - With overhead 359, 100 capped T-CONTs on ONUs of their own leave 370 words, too few for a
+       record of G on a new burst of 360 extra words, so the four unlimited T-CONTs are passed by
+       and the words stay idle. One burst's extras is below 1% of the frame but 12% of the 2,980
+       words that the target counts. The line is ``known:``.
+   * - Surplus fairness of T-CONTs whose share lies just below their maximum, weights 1 to 16
+       with 40% of the maxima between 4 and 40 words (``fairness_near_grant`` with ``+mixed``):
+       2.10 quanta at worst with seed 2, 1.20 to 1.26 with seeds 3 to 5, against one quantum
+     - A T-CONT stopped at its maximum gathers later quanta only up to its deficit at the start of
+       the rounds, so the quanta of the frames in which it reaches its maximum are not owed to it,
+       while its share over 64 frames lies below its maximum. Alloc-ID 1012 (weight 8, maximum
+       32) ends 67.2 words behind (1,980 surplus words against 2,047.2). The seed 2 line is
+       ``known:``.
+   * - The sweep unit test at full size does not reach its scenario of extras owed for
+       passed-over slots with seed 3 (``sweep_steady 3``)
+     - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
+       stays as ``known:`` and seed 4, which reaches the scenario, runs beside it.
    * - Setup slack of co before placement is +67.3 ps, and its worst path (through the demand
        update into the sweep's join store) moves by up to about 190 ps with changes elsewhere
      - A split of the sweep's write-back stage into its own module proved equal to the RTL but

@@ -130,6 +130,7 @@ package olv_pkg;
     logic [FracW-1:0]    fixed_frac;
     logic [FracW-1:0]    assured_frac;
     logic [DeficitW-1:0] deficit;
+    logic [DeficitW-1:0] deficit_start;
     logic [WordW-1:0]    hist0;
     logic [WordW-1:0]    hist1;
     logic [WordW-1:0]    hist2;
@@ -311,6 +312,8 @@ package olv_pkg;
     logic [DeficitW-1:0] allowance;
     logic [WordW-1:0]    rem_least;
     logic [WordW-1:0]    need;
+    logic                stop_at_max;
+    logic [DeficitW-1:0] deficit_start;
     logic [WordW-1:0]    probe_words;
   } sp_offer_t;
 
@@ -329,6 +332,7 @@ package olv_pkg;
     logic [DeficitW-1:0] deficit;
     logic                again;
     logic                held;
+    logic                unfit;
     logic                cut;
   } sp_grant_t;
 

@@ -87,6 +87,7 @@ task automatic test_surplus_level();
   real first_after = 0.0;
   env.cfg.watchdog_cycles = (64 + 48) * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(42, 42, 43, 43);
   surplus_nested_population(weights, maxima);
   foreach (weights[alloc_id]) assured[alloc_id] = 0;
@@ -131,17 +132,22 @@ task automatic test_surplus_level();
             lowest_after,
             TargetFillPercent
             ));
+  target_first_report("surplus_level");
 endtask
 
-// The nested population under quiet windows, which move the level so that the unlimited
-// T-CONT in slot N-1 rounds over the room: it must be cut to what fits, not refused, and less
-// than the minimum grant plus its burst's extras may stay idle
+// The nested population under quiet windows, which move the level so that the rounds run over
+// the room at various slots. A slot whose record passes but does not fit is cut to what is left,
+// so a cut leaves nothing idle, and any map leaves less than the minimum grant plus one burst's
+// extras idle. Cuts of the unlimited T-CONT in slot N-1 are counted as well.
 task automatic test_surplus_cut();
   int weights[int];
   int maxima[int];
   int last = env.cfg.num_tcont - 1;
   int cut_maps = 0;
+  int last_cuts = 0;
   int most_idle = 0;
+  int most_idle_cut = 0;
+  int limit;
   real first_fill;
   real lowest = 100.0;
   env.cfg.watchdog_cycles = (48 + 24) * longint'(env.cfg.frame_words);
@@ -151,11 +157,10 @@ task automatic test_surplus_cut();
   surplus_provision(weights, maxima);
   surplus_first_map("surplus_cut", first_fill);
   env.run_frames(1);
+  limit = env.live_params.min_grant + 43 + olv_pkg::PloamWords + olv_pkg::DbruWords;
 
   for (int index = 0; index < 48; index++) begin
-    int data[int];
-    int extras;
-    int idle;
+    int  idle;
     real fill;
     env.wait_map_done();
     if (index % 5 == 1) env.quiet_port(2, 2345 + 7 * index);
@@ -168,39 +173,33 @@ task automatic test_surplus_cut();
     surplus_check_registers("surplus_cut");
     fill = target_fill(env.open_map);
     if (fill < lowest) lowest = fill;
+    idle = target_idle(env.open_map);
+    if (idle > most_idle) most_idle = idle;
+    env.check(idle < limit, $sformatf(
+              "surplus_cut: %0d words idle in the map of frame %0d, limit %0d",
+              idle,
+              env.open_map.frame,
+              limit
+              ));
 
-    // A cut at the last slot: its grant is what fitted
-    if (env.model.resume_pointer() == last && env.model.resume_turn_open()) begin
-      target_data_of(env.open_map, data);
-      idle = target_idle(env.open_map);
-      extras = env.live_params.overhead[(last % env.cfg.num_onu) % env.cfg.num_profile] +
-          olv_pkg::PloamWords + olv_pkg::DbruWords;
+    // A cut grants what is left
+    if (env.model.resume_turn_open()) begin
       cut_maps++;
-      if (idle > most_idle) most_idle = idle;
-      // The cut grants R less the extras unless the record would stay below G, so a T-CONT that
-      // ends the map at G or more leaves nothing idle
-      if (data.exists(last) && data[last] >= env.live_params.min_grant) begin
-        env.check(idle == 0, $sformatf(
-                  "surplus_cut: %0d words idle after the cut of a record of %0d words in the map of frame %0d",
-                  idle,
-                  data[last],
-                  env.open_map.frame
-                  ));
-      end else begin
-        env.check(idle < env.live_params.min_grant + extras, $sformatf(
-                  "surplus_cut: %0d words idle after the cut in the map of frame %0d, limit %0d",
-                  idle,
-                  env.open_map.frame,
-                  env.live_params.min_grant + extras
-                  ));
-      end
+      if (env.model.resume_pointer() == last) last_cuts++;
+      if (idle > most_idle_cut) most_idle_cut = idle;
+      env.check(idle == 0, $sformatf(
+                "surplus_cut: %0d words idle after the cut of slot %0d in the map of frame %0d",
+                idle,
+                env.model.resume_pointer(),
+                env.open_map.frame
+                ));
     end
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_cut: %0d maps cut the unlimited T-CONT in slot %0d, at most %0d words idle after a cut, lowest fill %0.3f%% (first map %0.3f%%)",
-      cut_maps, last, most_idle, lowest, first_fill);
-  env.check(cut_maps > 0, "surplus_cut: no map cut the T-CONT in the last slot");
+      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map, lowest fill %0.3f%% (first map %0.3f%%)",
+      cut_maps, last_cuts, last, most_idle_cut, most_idle, lowest, first_fill);
+  env.check(cut_maps > 0, "surplus_cut: no map ended with a cut");
 endtask
 
 // The first map of 1,024 uncapped T-CONTs of weight 1 (or 1 to 16 with +weights=16): the later
@@ -219,6 +218,7 @@ task automatic test_surplus_record();
   void'($value$plusargs("weights=%d", spread));
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(42, 42, 43, 43);
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
     weights[alloc_id] = 1 + alloc_id % spread;
@@ -252,6 +252,7 @@ task automatic test_surplus_record();
       lowest >= TargetFillPercent, $sformatf(
       "surplus_record: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
       ));
+  target_first_report("surplus_record");
 endtask
 
 // Weights 1 to 16, with ONUs 0 to 63 carrying T-CONTs of weight 1 to 4 only: at about 3.2 words
@@ -267,6 +268,7 @@ task automatic test_surplus_bursts();
   real lowest = 100.0;
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(40, 40, 40, 40);
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
     int onu = alloc_id % env.cfg.num_onu;
@@ -306,6 +308,7 @@ task automatic test_surplus_bursts();
       lowest >= TargetFillPercent, $sformatf(
       "surplus_bursts: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
       ));
+  target_first_report("surplus_bursts");
 endtask
 
 // Weights 1 to 16 and about 2.3 words per unit of weight with a poll interval of 255: a weight-1
@@ -388,6 +391,7 @@ task automatic test_overload_churn();
   int lowest_frame = -1;
   env.cfg.watchdog_cycles = (96 + 24) * longint'(env.cfg.frame_words);
   env.start();
+  target_first_watch();
   surplus_onus(8, 16, 24, 32);
   for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
     weights[alloc_id] = $urandom_range(16, 1);
@@ -445,6 +449,569 @@ task automatic test_overload_churn();
             lowest,
             TargetFillPercent
             ));
+  target_first_report("overload_churn");
+endtask
+
+// Short frames: the framer strobes `low` to `high` cycles after map_done. The bursts of such a
+// frame would end after several later strobes, so the T-CONTs are muted and the reports of the
+// map just played are injected right after its strobe, with the buffer that each T-CONT has left.
+function automatic void surplus_mute(int alloc_ids[$]);
+  foreach (alloc_ids[index]) begin
+    olv_tcont tcont = env.population.get(alloc_ids[index]);
+    tcont.mute = 1;
+  end
+endfunction
+
+function automatic void surplus_report_played();
+  olv_map_result map;
+  int delay = 1;
+  if (env.maps.size() == 0) return;
+  map = env.maps[$];
+  if (map.status == 0) return;
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    olv_tcont   tcont;
+    if (!record.dbru) continue;
+    tcont = env.population.get(record.alloc_id);
+    env.inject_status(record.alloc_id, env.current_frame(), 1, tcont.buffer_occupancy(), 0,
+                      record.grant - olv_pkg::DbruWords, delay);
+    delay++;
+  end
+endfunction
+
+task automatic surplus_short_frame(int low, int high);
+  env.wait_map_done();
+  env.force_strobe($urandom_range(high, low));
+  env.run_frames(1);
+  surplus_report_played();
+endtask
+
+// Idle words of a map whose T-CONTs sit on the ONUs given, not on Alloc-ID % num_onu
+function automatic int surplus_idle_of(olv_map_result map, int onu_of[int]);
+  int idle = env.cfg.frame_words - env.quiet_prefix((map.frame + 1) % 65536);
+  foreach (map.records[index]) begin
+    model_rec_t record = map.records[index];
+    if (index == 0 || onu_of[record.alloc_id] != onu_of[map.records[index-1].alloc_id]) begin
+      idle -= env.live_params.overhead[record.profile];
+      if (record.ploam) idle -= olv_pkg::PloamWords;
+    end
+    idle -= record.grant;
+  end
+  return idle;
+endfunction
+
+// One slot whose record can never fit ahead of one that can. After the fixed grants of ONU 0 the
+// map has 376 words left, too few for a grant of G to Alloc-ID 3 on its burst of 360 overhead
+// words, while Alloc-ID 100 on the open burst of ONU 0 needs 51 for its 50 new words a frame.
+task automatic test_surplus_unfit();
+  int alloc_ids[$];
+  int onu_of[int];
+  int served = 0;
+  int missed = 0;
+  int most_idle = 0;
+  int resume_at_3 = 0;
+  longint granted = 0;
+  env.cfg.watchdog_cycles = 12 * longint'(env.cfg.frame_words);
+  env.start();
+  env.profile_set(0, 4);
+  env.profile_set(1, 360);
+  env.onu_set(0, 0, 1);
+  env.onu_set(1, 1, 1);
+  for (int alloc_id = 200; alloc_id < 210; alloc_id++) begin
+    env.tcont_set(alloc_id, 0, SourceFixed, 3850 << 8, 0, 3850, 0);
+    alloc_ids.push_back(alloc_id);
+    onu_of[alloc_id] = 0;
+  end
+  env.tcont_set(3, 1, SourceReport, 0, 0, WordMax, 1);
+  env.traffic(3, TrafficBacklog, 0);
+  env.tcont_set(100, 0, SourceReport, 0, 0, WordMax, 1);
+  env.traffic(100, TrafficConstant, 50);
+  alloc_ids.push_back(3);
+  alloc_ids.push_back(100);
+  onu_of[3]   = 1;
+  onu_of[100] = 0;
+  surplus_mute(alloc_ids);
+  env.commit();
+  repeat (6) surplus_short_frame(300, 1500);
+
+  // A map misses when Alloc-ID 100 is owed words and at least G more of them stayed idle. Its
+  // 50 words can't fit in a map where Alloc-ID 3 is polled, because that poll opens a burst of
+  // 361 words and leaves 15.
+  for (int index = 0; index < 24; index++) begin
+    int data[int];
+    int words;
+    int idle;
+    int demand;
+    int unsigned resume;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("surplus_unfit: map of frame %0d did not end normally", env.open_map.frame
+                ));
+    end else begin
+      target_data_of(env.open_map, data);
+      words  = data.exists(100) ? data[100] : 0;
+      idle   = surplus_idle_of(env.open_map, onu_of);
+      demand = env.model.demand_for_invariant(100);
+      granted += words;
+      env.read(RegResume, resume);
+      if (resume[olv_pkg::SlotW-1:0] == 3 && resume[ResumeTurnOpenBit]) resume_at_3++;
+      if (words >= 50) served++;
+      if (words < demand &&
+          idle >= env.live_params.min_grant + (words == 0 ? olv_pkg::DbruWords : 0))
+        missed++;
+      if (idle > most_idle) most_idle = idle;
+      if (env.verbose)
+        $display(
+            "surplus_unfit: map of frame %0d, Alloc-ID 100 %0d words of a demand of %0d, %0d idle, RESUME 0x%05x",
+            env.open_map.frame,
+            words,
+            demand,
+            idle,
+            resume
+        );
+    end
+    env.force_strobe($urandom_range(1500, 300));
+    env.run_frames(1);
+    surplus_report_played();
+  end
+  $display(
+      "FIGURE surplus_unfit: Alloc-ID 100 got its 50 words in %0d of 24 maps (%0d words in all), %0d maps left G or more idle while it was owed words, at most %0d idle, RESUME at slot 3 with its turn open after %0d maps",
+      served, granted, missed, most_idle, resume_at_3);
+  env.check(missed == 0, $sformatf(
+            "surplus_unfit: %0d of 24 maps left room idle while Alloc-ID 100 was owed words", missed
+            ));
+  env.check(granted >= 24 * 50 - 100, $sformatf(
+            "surplus_unfit: Alloc-ID 100 got %0d words in 24 maps, 50 arrive each frame", granted));
+endtask
+
+// A legal minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach,
+// ahead of 50 T-CONTs of maximum 50 that pass the test with their whole remaining maximum
+task automatic test_surplus_unfit_large();
+  int short_records = 0;
+  int empty_maps = 0;
+  int fewest = -1;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  env.param_set(ParamMinGrant, 55917);
+  env.profile_set(0, 4);
+  for (int onu = 0; onu < 9; onu++) env.onu_set(onu, 0, 1);
+  env.tcont_set(3, 0, SourceReport, 0, 0, WordMax, 255);
+  env.traffic(3, TrafficBacklog, 0);
+  for (int alloc_id = 100; alloc_id < 150; alloc_id++) begin
+    env.tcont_set(alloc_id, 1 + (alloc_id - 100) % 8, SourceReport, 0, 0, 50, 1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+  env.run_frames(8);
+
+  // A T-CONT map is short when the T-CONT was owed at least its maximum and did not get it
+  for (int index = 0; index < 24; index++) begin
+    int data[int];
+    int full = 0;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "surplus_unfit_large: map of frame %0d did not end normally", env.open_map.frame));
+    end else begin
+      target_data_of(env.open_map, data);
+      for (int alloc_id = 100; alloc_id < 150; alloc_id++) begin
+        int words = data.exists(alloc_id) ? data[alloc_id] : 0;
+        if (words == 50) full++;
+        else if (env.model.demand_for_invariant(alloc_id) >= 50) short_records++;
+      end
+      begin
+        int words = 0;
+        foreach (data[alloc_id]) words += data[alloc_id];
+        if (words == 0) empty_maps++;
+      end
+      if (fewest < 0 || full < fewest) fewest = full;
+    end
+    env.run_frames(1);
+  end
+  $display(
+      "FIGURE surplus_unfit_large: as few as %0d of the 50 small T-CONTs took their maximum of 50 words in a map, %0d T-CONT maps short of it while owed it in 24 maps, %0d maps granted nothing",
+      fewest, short_records, empty_maps);
+  env.check(short_records == 0, $sformatf(
+            "surplus_unfit_large: %0d of 1,200 T-CONT maps fell short of the maximum of 50 words",
+            short_records
+            ));
+endtask
+
+// A T-CONT whose maximum is just above G and whose share just below it, among 1,023 T-CONTs of
+// weight 7: Alloc-ID 500 (weight 4, maximum 17) is owed about 15.4 words a frame. With +mixed
+// the weights are 1 to 16 and 40% of the maxima between 4 and 40 words. Every T-CONT reports
+// its backlog at once, so that the staggered first polls do not skew the 64 maps measured from
+// the fourth.
+task automatic test_fairness_near_grant();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  bit mixed = $test$plusargs("mixed");
+  int special = (env.cfg.num_tcont > 500) ? 500 : env.cfg.num_tcont / 2;
+  real first_fill;
+  real worst;
+  real lowest;
+  env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    if (mixed) begin
+      weights[alloc_id] = $urandom_range(16, 1);
+      maxima[alloc_id]  = ($urandom_range(99, 0) < 40) ? $urandom_range(40, 4) : WordMax;
+    end else begin
+      weights[alloc_id] = 7;
+      maxima[alloc_id]  = WordMax;
+    end
+    assured[alloc_id] = 0;
+  end
+  if (!mixed) begin
+    weights[special] = 4;
+    maxima[special]  = 17;
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("fairness_near_grant", first_fill);
+  env.run_frames(2);
+  target_fairness_run(mixed ? "fairness_near_grant mixed" : "fairness_near_grant", 64, weights,
+                      maxima, assured, 0, 1, worst, lowest);
+  if (!mixed) begin
+    $display(
+        "FIGURE fairness_near_grant Alloc-ID %0d: %0d surplus words in 64 maps against a share of %0.1f, %0.2f quanta",
+        special, target_fair_measured[special], target_fair_share[special],
+        target_fair_quanta[special]);
+    env.check(target_fair_quanta[special] <= TargetFairnessQuanta, $sformatf(
+              "fairness_near_grant: Alloc-ID %0d is %0.2f quanta from its share",
+              special,
+              target_fair_quanta[special]
+              ));
+  end
+endtask
+
+// Weight 1 everywhere, Alloc-IDs s + 1,024 k, one in five with a fixed rate below 4 words or an
+// assured rate below 10 words, and short frames: every map from the second fills at least 99%
+task automatic test_overload_steady();
+  int alloc_ids[$];
+  int count = env.cfg.num_tcont;
+  int profiles[int];
+  real first_fill = 0.0;
+  real lowest = 100.0;
+  int lowest_frame = -1;
+  int measured = 0;
+  env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, $urandom_range(60, 20));
+  for (int onu = 0; onu < env.cfg.num_onu; onu++)
+    env.onu_set(onu, $urandom_range(env.cfg.num_profile - 1, 0), 1);
+  for (int slot = 0; slot < count; slot++) begin
+    int alloc_id = slot + count * $urandom_range(16384 / count - 1, 0);
+    int fixed_rate = 0;
+    int assured_rate = 0;
+    if ($urandom_range(4, 0) == 0) begin
+      if ($urandom_range(1, 0)) fixed_rate = $urandom_range(4 * 256 - 1, 1);
+      else assured_rate = $urandom_range(10 * 256 - 1, 1);
+    end
+    env.tcont_set(alloc_id, slot % env.cfg.num_onu, SourceReport, fixed_rate, assured_rate, WordMax,
+                  1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+    alloc_ids.push_back(alloc_id);
+  end
+  surplus_mute(alloc_ids);
+  env.commit();
+
+  // Every T-CONT reports its backlog in the frame after the commit
+  surplus_short_frame(500, 2000);
+  foreach (alloc_ids[index])
+    env.inject_status(alloc_ids[index], env.current_frame(), 1, TargetBacklogBufocc, 0, 0,
+                      1 + index);
+  surplus_short_frame(500, 2000);
+
+  for (int index = 0; index < 40; index++) begin
+    real fill;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf(
+                "overload_steady: map of frame %0d did not end normally", env.open_map.frame));
+    end else begin
+      fill = target_fill(env.open_map);
+      if (env.verbose)
+        $display(
+            "overload_steady: map %0d (frame %0d) fills %0.3f%%, %0d rounds%s",
+            index + 1,
+            env.open_map.frame,
+            fill,
+            env.model.rounds_run(),
+            env.model.finishing_round() ? " with a finishing round" : ""
+        );
+      if (index == 0) first_fill = fill;
+      else begin
+        measured++;
+        if (lowest_frame < 0 || fill < lowest) begin
+          lowest = fill;
+          lowest_frame = env.open_map.frame;
+        end
+      end
+    end
+    env.force_strobe($urandom_range(2000, 500));
+    env.run_frames(1);
+    surplus_report_played();
+  end
+  $display(
+      "FIGURE overload_steady: %0.3f%% lowest fill of %0d maps from the second (map of frame %0d, first map %0.3f%%)",
+      lowest, measured, lowest_frame, first_fill);
+  env.check(measured >= 39, $sformatf("overload_steady: only %0d maps were measured", measured));
+  env.check(
+      lowest >= TargetFillPercent, $sformatf(
+      "overload_steady: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
+      ));
+  target_first_report("overload_steady");
+endtask
+
+// The worked example of the surplus rounds, exactly: 1,000 slots of maximum 10 and 24 uncapped,
+// weight 1, overhead 40, G = 16, every T-CONT reporting its backlog at once. The example's
+// quanta, levels and grants of its first three maps, then the steady quantum.
+task automatic test_surplus_example();
+  int weights[int];
+  int maxima[int];
+  int data[int];
+  int unsigned value;
+  real first_fill;
+  env.cfg.watchdog_cycles = 32 * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = (alloc_id < 1000) ? 10 : WordMax;
+  end
+  surplus_provision(weights, maxima);
+  surplus_first_map("surplus_example", first_fill);
+
+  // First map: 26 words in round 1, then round 2 cuts slot 1,023
+  target_data_of(env.open_map, data);
+  env.read(RegQuantum, value);
+  env.check(value == 6904, $sformatf("surplus_example: first map QUANTUM %0d, example 6,904", value
+            ));
+  env.check(
+      env.model.round_quantum(2) == 181504, $sformatf(
+      "surplus_example: first map round 2 quantum %0d, example 181,504", env.model.round_quantum(2)
+      ));
+  env.read(RegLevel, value);
+  env.check(value == 188408, $sformatf(
+            "surplus_example: first map LEVEL %0d, example 188,408", value));
+  for (int alloc_id = 1000; alloc_id < 1023; alloc_id++)
+    env.check(data[alloc_id] == 26 + 709, $sformatf(
+              "surplus_example: first map Alloc-ID %0d %0d words, example 26 + 709",
+              alloc_id,
+              data[alloc_id]
+              ));
+  env.check(data[1023] == 26 + 685, $sformatf(
+            "surplus_example: first map Alloc-ID 1023 %0d words, example 26 + 685", data[1023]));
+  env.read(RegResume, value);
+  env.check(
+      value[olv_pkg::SlotW-1:0] == 1023 && value[ResumeTurnOpenBit] && value[ResumeUnfinishedBit],
+      $sformatf("surplus_example: first map RESUME 0x%05x, example slot 1,023 open", value));
+  surplus_check_registers("surplus_example first map");
+
+  // Second map: a step down, the finishing round, one fresh round
+  env.run_frames(1);
+  env.wait_map_done();
+  target_data_of(env.open_map, data);
+  env.read(RegQuantum, value);
+  env.check(value == 187400, $sformatf(
+            "surplus_example: second map QUANTUM %0d, example 187,400", value));
+  env.read(RegLevel, value);
+  env.check(value == 368904, $sformatf(
+            "surplus_example: second map LEVEL %0d, example 368,904", value));
+  env.check(data[1023] == 24 + 733 && data[1000] == 733 && data[0] == 10, $sformatf(
+            "surplus_example: second map Alloc-IDs 0, 1000, 1023 %0d, %0d, %0d words, example 10, 733, 757",
+            data[0],
+            data[1000],
+            data[1023]
+            ));
+  env.check(target_idle(env.open_map) == 0, "surplus_example: second map leaves words idle");
+
+  // Third map on: the steady quantum, one round, 734 words to each uncapped slot
+  for (int index = 0; index < 6; index++) begin
+    env.run_frames(1);
+    env.wait_map_done();
+    target_data_of(env.open_map, data);
+    env.read(RegQuantum, value);
+    env.check(value == 187904, $sformatf(
+              "surplus_example: map %0d QUANTUM %0d, example 187,904", index + 3, value));
+    env.check(data[1000] == 734 && data[1023] == 734 && env.model.rounds_run() == 1, $sformatf(
+              "surplus_example: map %0d Alloc-IDs 1000 and 1023 %0d and %0d words in %0d rounds, example 734 in one round",
+              index + 3,
+              data[1000],
+              data[1023],
+              env.model.rounds_run()
+              ));
+  end
+  $display("FIGURE surplus_example: %0d checks of the worked example, %0d errors", env.checks,
+           env.errors);
+endtask
+
+// Lowest fill of the overloaded maps among `maps` maps from the next one, and the number of them
+// below the fill target
+task automatic surplus_fill_run(string label, int maps, output real lowest, output int low_maps,
+                                output int lowest_frame);
+  lowest = 100.0;
+  low_maps = 0;
+  lowest_frame = -1;
+  for (int index = 0; index < maps; index++) begin
+    real fill;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
+      env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
+    end else if (target_overloaded(env.open_map)) begin
+      fill = target_fill(env.open_map);
+      if (env.verbose)
+        $display(
+            "%s: map of frame %0d fills %0.3f%%, %0d rounds%s, QUANTUM %0d",
+            label,
+            env.open_map.frame,
+            fill,
+            env.model.rounds_run(),
+            env.model.finishing_round() ? " with a finishing round" : "",
+            env.model.quantum()
+        );
+      if (fill < TargetFillPercent) low_maps++;
+      if (lowest_frame < 0 || fill < lowest) begin
+        lowest = fill;
+        lowest_frame = env.open_map.frame;
+      end
+    end
+    env.run_frames(1);
+  end
+endtask
+
+// A fair level below the minimum grant: 1,024 weight-1 T-CONTs, overhead 20 and G = 64, so each
+// is owed about 32 words a frame and is held most frames. G plus one burst's extras (85 words) is
+// far below 1% of the room, so every overloaded map must fill at least 99%.
+task automatic test_surplus_held_level();
+  int weights[int];
+  int maxima[int];
+  int low_maps;
+  int lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = (120 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  env.param_set(ParamMinGrant, 64);
+  surplus_onus(20, 20, 20, 20);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+  end
+  surplus_provision(weights, maxima);
+  env.run_frames(8);
+  surplus_fill_run("surplus_held_level", 120, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_held_level: %0.3f%% lowest fill of the overloaded maps among 120 (map of frame %0d), %0d maps below %0.1f%%, G = 64",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "surplus_held_level: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
+            lowest,
+            lowest_frame,
+            TargetFillPercent
+            ));
+  target_first_report("surplus_held_level");
+endtask
+
+// Maxima nested in five groups (1, 36, 143, 318 and 490 words, and 12 unlimited), overhead 4,
+// every T-CONT polled from the first map, so the first overloaded map starts from L = 0 with
+// every demand in place and each fresh round stops one more group
+task automatic test_surplus_nested_first();
+  int weights[int];
+  int maxima[int];
+  int bounds[6] = '{768, 928, 976, 1000, 1012, 1024};
+  int levels[6] = '{1, 36, 143, 318, 490, WordMax};
+  int low_maps;
+  int lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  env.param_set(ParamPollInterval, 1);
+  surplus_onus(4, 4, 4, 4);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+    for (int group = 5; group >= 0; group--)
+    if (alloc_id < bounds[group] * env.cfg.num_tcont / 1024) maxima[alloc_id] = levels[group];
+  end
+  surplus_provision(weights, maxima);
+  surplus_fill_run("surplus_nested_first", 16, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_nested_first: %0.3f%% lowest fill of the overloaded maps among the first 16 after the commit (map of frame %0d), %0d maps below %0.1f%%",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  target_first_report("surplus_nested_first");
+endtask
+
+// One burst's extras (360 words) below 1% of the frame but far above 1% of the room left for
+// data: 100 capped T-CONTs on ONUs of overhead 359, and 4 unlimited ones on ONUs of their own
+task automatic test_surplus_extras_room();
+  int  low_maps;
+  int  lowest_frame;
+  real lowest;
+  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.start();
+  target_first_watch();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 359);
+  for (int onu = 0; onu < 104 && onu < env.cfg.num_onu; onu++) env.onu_set(onu, 0, 1);
+  for (int alloc_id = 0; alloc_id < 104 && alloc_id < env.cfg.num_onu; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id, SourceReport, 0, 0,
+                  (alloc_id < 99) ? 25 : (alloc_id == 99) ? 35 : WordMax, 1);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+  end
+  env.commit();
+  env.run_frames(8);
+  surplus_fill_run("surplus_extras_room", 24, lowest, low_maps, lowest_frame);
+  $display(
+      "FIGURE surplus_extras_room: %0.3f%% lowest fill of the overloaded maps among 24 (map of frame %0d), %0d maps below %0.1f%%, one burst's extras 360 words",
+      lowest, lowest_frame, low_maps, TargetFillPercent);
+  env.check(lowest >= TargetFillPercent, $sformatf(
+            "surplus_extras_room: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
+            lowest,
+            lowest_frame,
+            TargetFillPercent
+            ));
+  target_first_report("surplus_extras_room");
+endtask
+
+// A capped T-CONT of weight 255 (maximum 5,000) among 1,023 of weight 1, then a commit that sets
+// its weight to 1: over the 64 maps from the commit every T-CONT stays within one quantum of its
+// share
+task automatic test_fairness_weight_commit();
+  int weights[int];
+  int maxima[int];
+  int assured[int];
+  int last = env.cfg.num_tcont - 1;
+  real first_fill;
+  real worst;
+  real lowest;
+  env.cfg.watchdog_cycles = (30 + 64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  surplus_onus(40, 40, 40, 40);
+  for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
+    weights[alloc_id] = 1;
+    maxima[alloc_id]  = WordMax;
+    assured[alloc_id] = 0;
+  end
+  weights[last] = 255;
+  maxima[last]  = 5000;
+  surplus_provision(weights, maxima);
+  surplus_first_map("fairness_weight_commit", first_fill);
+  env.run_frames(28);
+
+  env.wait_map_done();
+  weights[last] = 1;
+  env.tcont_set(last, last % env.cfg.num_onu, SourceReport, 0, 0, maxima[last], weights[last]);
+  env.commit();
+  env.run_frames(1);
+  target_fairness_run("fairness_weight_commit", 64, weights, maxima, assured, 0, 1, worst, lowest);
+  $display(
+      "FIGURE fairness_weight_commit Alloc-ID %0d: %0d surplus words in the 64 maps from the commit against a share of %0.1f, %0.2f quanta",
+      last, target_fair_measured[last], target_fair_share[last], target_fair_quanta[last]);
 endtask
 
 task automatic run_surplus_test(string name, output bit matched);
@@ -456,6 +1023,15 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_bursts": test_surplus_bursts();
     "surplus_aging": test_surplus_aging();
     "overload_churn": test_overload_churn();
+    "surplus_unfit": test_surplus_unfit();
+    "surplus_unfit_large": test_surplus_unfit_large();
+    "fairness_near_grant": test_fairness_near_grant();
+    "overload_steady": test_overload_steady();
+    "surplus_example": test_surplus_example();
+    "surplus_held_level": test_surplus_held_level();
+    "surplus_nested_first": test_surplus_nested_first();
+    "surplus_extras_room": test_surplus_extras_room();
+    "fairness_weight_commit": test_fairness_weight_commit();
     default: matched = 0;
   endcase
 endtask
