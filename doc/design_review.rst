@@ -3,12 +3,15 @@ Design review
 
 The plan was reviewed before any RTL was written by reviewers who had only the requirements and
 the plan, and who worked concrete cases through it. A second set of cases came later from a
-reading of the plan against the requirements. Each case below held against the plan; the fix is
-in the specification and the RTL, and the last column names the test or run that covers it. The
-later rows come from a code review of the first release and from the tests written for it. The
-eight after those come from the review of the surplus redesign of release 1.1 (the first five) and
-from the tests that measured it, and the last rows from cases run at the block's ports after
-release 1.1. Tests run with ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
+reading of the plan against the requirements. Each case below held against the design of its time.
+The fix is in the specification and the RTL, except for three open cases whose rows give the reason
+there is none, and the last column names the test or run that covers it. Where a later row changes
+a rule, the later row holds. The later rows come from a code review of the first release and from
+the tests written for it. The eight after those come from the review of the surplus redesign of
+release 1.1 (the first five) and from the tests that measured it. The next five come from cases run
+at the block's ports after release 1.1, and the last four from a review of the rules that those
+cases brought in, three of which stay open and are listed in the known issues. Tests run with
+``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
@@ -276,10 +279,10 @@ The other three were gaps in the specification, which now settles them.
        retired one. Eight such requests filled the table and every later PLOAM_REQ completed with
        PSLVERR until a reset.
      - high
-     - At the end of each fixed sweep a pending request whose ONU has no T-CONT that can open a
-       burst is withdrawn. Such a T-CONT is eligible and report-sourced, has a fixed rate above 0,
-       is monitor-sourced with a maximum above 0, or in the co build is hint-enabled with a
-       maximum above 0 and an assured rate or weight above 0. The table learns this from the
+     - When a fixed sweep runs to its end, a pending request whose ONU has no T-CONT that can open
+       a burst is withdrawn. Such a T-CONT is eligible and either is report-sourced, has a fixed
+       rate above 0, is monitor-sourced with a maximum above 0, or in the co build is hint-enabled
+       with a maximum above 0 and an assured rate or weight above 0. The table learns this from the
        fixed sweep's own T-CONT and ONU reads.
      - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_never_granted``, ``ploam_can_open``,
        ``ploam_withdraw_timing``, ``cfg_basic`` (withdrawal and opener cases)
@@ -308,14 +311,51 @@ The other three were gaps in the specification, which now settles them.
        to the deficit the slot had when the rounds began, and a slot stopped there gathers its
        quantum on every later visit up to the same bound, so a T-CONT capped at the level (weight
        7, maximum 40, 3 words assured) gathers nothing that a quiet window could let it spend.
-     - ``fairness_near_grant`` (and with ``+mixed``), ``fairness_mixed``, ``sweep_steady`` unit
-       test
+       With weights 1 to 16 and low maxima the worst T-CONT still ends 2.10 quanta off, because
+       the quanta of the frames in which it reaches its maximum are not owed to it (known issues).
+     - ``fairness_near_grant``, ``fairness_mixed``, ``sweep_steady`` unit test, and
+       ``fairness_near_grant 2 +mixed`` as a known failing line
    * - Weight-1 T-CONTs under steady overload: a finishing round at 0.56 words granted nothing but
        took one of the four rounds, the first fresh round stepped below the level, and later
        rounds of a fraction of a word left every slot short of its next word because the
        deficits carried equal fractions. Every third map filled about 98.7%.
      - high
      - A later round divides 256(R - E + n) by W, n the slots in W, so every slot can round up by
-       a word and the room runs out within the round. The finishing round does not count among
-       the four fresh rounds, since it completes a round that an earlier pass started.
+       a word and the room usually runs out within the round. The finishing round does not count
+       among the four fresh rounds, since it completes a round that an earlier pass started.
      - ``overload_steady``, ``overload_nested`` first map, ``sweep_steady`` unit test
+   * - 1,024 backlogged T-CONTs of weight 1, overhead 20 and G = 64: each is owed about 32 words a
+       frame and is held most frames. Six of 120 overloaded maps fill below 99%, the lowest
+       88.243%.
+     - high
+     - None. The first fresh round steps down to 0, and the later rounds are sized over W and n of
+       every open slot, held ones included, so four rounds hand out only the share of the T-CONTs
+       already at G. The specification states the fill bound only where every T-CONT that takes
+       surplus has a share of at least G. The miss is a known issue.
+     - ``surplus_held_level`` (known failing line)
+   * - Maxima nested in five groups (1, 36, 143, 318 and 490 words, and 12 unlimited T-CONTs of
+       1,024) with every demand in place in the first overloaded map after reset and commit,
+       whose first fresh round starts from zero: that map fills 88.944%.
+     - medium
+     - None. From a level of 0 each fresh round stops one group, and a fifth group would need a
+       fifth round, which the four-round budget of the requirements does not allow. The later maps
+       of the test start from the carried level and fill at least 99%. The miss is a known issue.
+     - ``surplus_nested_first`` (known failing line)
+   * - Burst extras large against the room for data: overhead 359 on every ONU and 100 capped
+       T-CONTs on ONUs of their own leave 370 words, too few for a record of G on a new burst of
+       360 extra words, so the four unlimited T-CONTs on ONUs of their own are passed by. One map
+       of 24 fills 87.153% of its data room.
+     - medium
+     - None. No slot's least record fits in the words left, so they stay idle. One burst's extras
+       is below 1% of the frame but 12% of the data room, which the specification's fill bound
+       excludes. The miss is a known issue.
+     - ``surplus_extras_room`` (known failing line)
+   * - A T-CONT of weight 255 capped at its maximum of 5,000 words among 1,023 of weight 1, then a
+       commit that sets its weight to 1: it spent the allowance it had gathered while capped and
+       ended 192.46 quanta over its share in the 64 maps after the commit (6,721 words against
+       1,726).
+     - high
+     - A slot stopped at its maximum gathers later quanta only up to d_s, its deficit when the
+       surplus rounds began, and a whole grant of the remaining maximum keeps the rest of its
+       allowance up to the same bound, so nothing is banked while a T-CONT is capped.
+     - ``fairness_weight_commit`` (0.00 quanta), ``sweep_steady`` unit test
