@@ -102,7 +102,8 @@ each lane is its own column of macros.
      - command engine
    * - live configuration
      - commit sweep
-   * - state (demand, ages, fractions, deficit, grant history, this map's grant, list pointer)
+   * - state (demand, ages, fractions, deficit and its copy at the start of the surplus rounds,
+       grant history, this map's grant, list pointer)
      - commit sweep, fixed, assured and surplus sweeps
    * - status record, one per arrival-frame parity
      - intake (blind write), fixed sweep (clears the record it consumed)
@@ -173,22 +174,24 @@ lacks (G less the data words so far), so no adder sits behind the candidate. A s
 fails is held: nothing is granted and the allowance stays in the deficit. For example, with G = 16,
 a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.86 words), is held
 for two rounds and granted 17 words in the third, keeping a deficit of 148. A grant that takes the
-whole remaining demand or maximum clears the deficit when the record reaches G, and otherwise keeps
-the lesser of what is left of the allowance and the grant itself in 1/256 of a word. A slot of some
-weight that its demand or maximum has stopped keeps its deficit.
+whole remaining demand clears the deficit when the record reaches G, and otherwise keeps the lesser
+of what is left of the allowance and the grant itself in 1/256 of a word. A grant of the whole
+remaining maximum with demand left, and a slot that its maximum has stopped, keep no more than the
+deficit the slot had when the rounds began (see `Surplus rounds`_). A slot of some weight that its
+demand has stopped keeps its deficit.
 
 Sums for the next round
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``olv_sweep_sums`` sees every slot of the assured sweep and the rounds while the slot waits in
-the write-back stage. It works out whether the slot stays open for surplus and its candidate at
-the next quantum, from the allowance of the deficit as written plus the weighted quantum the slot
-carried. The grant is added to the record before the write-back register, so this path starts
-from registers. In the assured sweep that quantum is the carried level L, or level_finish for a
-slot that an unfinished round has still to visit (except the slot whose open turn that round will
-serve with its deficit alone), and the candidate is c_L. After a round the quantum is the one just
-used. The result is registered when the state write is granted, and the next cycle adds the slot
-to the sums.
+the write-back stage. It works out whether the slot stays open for surplus and tests a candidate
+against the minimum grant. In the assured sweep the candidate is c_L, taken from the deficit plus
+the weight times the carried level L, or times level_finish for a slot that an unfinished round has
+still to visit (except the slot whose open turn that round will serve with its deficit alone).
+After a round it is c(d), taken from the deficit as written alone, because only a slot that passes
+at any quantum has its extras set aside for the next round. The grant is added to the record before
+the write-back register, so this path starts from registers. The result is registered when the
+state write is granted, and the next cycle adds the slot to the sums.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +203,7 @@ to the sums.
      - every slot open after its visit, except one passed by for want of room
      - assured and rounds (n is used after a round only)
    * - E, pending extras
-     - every open slot in the assured sweep, and the open slots whose candidate passes after a
-       round
+     - every open slot in the assured sweep, and the open slots whose c(d) passes after a round
      - assured and rounds
    * - S, deficit sum
      - every open slot
@@ -283,10 +285,10 @@ picks the direction. For a step up its complement is the 256(R - E_L) - F that w
 step down it is F - 256(R - E_L) - 1 itself, and the quotient of that plus one is the ceiling that
 the step needs. One more adder then gives L + q, or L - q - 1 as L + ~q, whose carry out says
 whether the step stayed at or above 0. A step down whose quotient does not fit 24 bits gives 0.
-Take the second map of the specification's example: F - 256(R - E_L) is 11,904 and W_L is 24, so
-the divider gets 11,903 and returns 495, and the quantum is 188,152 - 496 = 187,656. The fallback
-(256(R - E) - S) / W looks only at the low 24 bits of S, because a larger S leaves nothing to
-divide.
+Take the second map of the specification's example: F - 256(R - E_L) is 24,192 and W_L is 24, so
+the divider gets 24,191 and returns 1,007, and the quantum is 188,408 - 1,008 = 187,400. The
+fallback (256(R - E) - S) / W looks only at the low 24 bits of S, because a larger S leaves nothing
+to divide.
 
 L is a register, and level_finish (L plus the unfinished round's quantum, or L when no round is
 unfinished) comes from the adder that raises L, with no register of its own. Both change only
@@ -299,12 +301,12 @@ the unit keeps the round's quantum and an unfinished flag, and the next pass tha
 rounds starts with a finishing round, at the saved quantum as it is, once the first fresh round
 has been sized. That sweep still reads every slot from 0. It passes over the slots below the
 resume pointer (no grant, no deficit change) but counts them in the next weight sum, and it serves
-the open turn at the pointer. Fresh rounds then start from slot 0, and only the first of them
-offers probes and sets QUANTUM. The round counter counts fresh rounds only, up to ``max_rounds``
-(4), so a finishing round that grants little costs no fresh round, and the level is set by
-whichever round a pass starts with. A round is counted as unfinished from its launch until the
-sweep reports that it reached slot N-1, so a round cut off by an abandon is finished in the next
-pass.
+the open turn at the pointer. So every slot gets one visit per round, whichever pass the round
+ends in. Fresh rounds then start from slot 0, and only the first of them offers probes and sets
+QUANTUM. The round counter counts fresh rounds only, up to ``max_rounds`` (4), so a finishing
+round that grants little costs no fresh round, and the level is set by whichever round a pass
+starts with. A round is counted as unfinished from its launch until the sweep reports that it
+reached slot N-1, so a round cut off by an abandon is finished in the next pass.
 
 The grant step has four outcomes for an open slot: held below G, granted whole, cut to the rest of
 the room, or passed by when not even a record of G (or the whole remainder) fits after the extras.
@@ -318,27 +320,11 @@ A slot stopped by its maximum with demand left keeps gathering, but never beyond
 had when the rounds began. The assured sweep copies every slot's deficit into ``deficit_start``
 in the state lane, the stage offers a stopped slot the same allowance as an open one, and the
 grant step writes back the lesser of that allowance and ``deficit_start``. A whole grant of the
-maximum with demand left takes the same bound on what is left of its allowance. The field costs
-24 bits of the state lane, whose macros grow from 128 and 32 bits wide to 128 and 64.
+maximum with demand left takes the same bound on what is left of its allowance. The field takes
+24 bits, which bring the state lane to 183 bits, held in macros 128 and 64 bits wide.
 
-We got here in five steps, each forced by a failing test. One quantum per pass, sized from the
-frame, filled half the frame when most of the weight was capped at low maxima (overload_mixed).
-Sizing each round from the room left filled it, but a cut slot's open turn then took the
-remainder of a small later-round turn in place of a whole round-1 turn, and the slots near the
-cut fell several quanta behind (``sp_fair``, fairness64 at small size). Finishing the cut round
-first gives every slot exactly one visit per round whichever pass the round ends in. The pending
-extras keep the first round of a frame inside the frame. Release 1.0 still raised every quantum to
-the minimum grant, so with weights of 1 to 16 and low maxima one round spanned several frames
-(fairness_mixed), and four rounds from zero did not find the level under maxima nested in four
-groups (overload_nested). So the quantum became fractional and is never raised, a grant below the
-minimum waits in the deficit, and the first fresh round starts from the level of the pass before.
-Three more changes came from cases at the ports. A slot whose burst could not fit was cut with
-nothing granted and stopped the rounds in every later pass, so such a slot is now passed by. A
-T-CONT with a maximum just above G and a share just below it lost what it had gathered, so a slot
-stopped at its maximum keeps what it carried into the pass and gathers up to it again. Weight-1 populations left room idle
-when a later quantum was below a word, so a later round now rounds up by a word a slot, and a
-finishing round no longer uses up a fresh round. The measured deviations are in the README and the
-known issues.
+The cases that shaped these rules are in the design review, and the measured deviations from the
+targets are in the README and the known issues.
 
 Packer and emitter
 ------------------
@@ -355,8 +341,9 @@ deadline of one cycle must be watched before the commit phase could change it. I
 of the frame as the strobe cycle: a map still open there, even one whose ``map_done`` falls in
 that cycle, is lost and aborted in cycle 1. A deadline abort comes in cycle D+1, so the two never
 meet. A reset clears the emitter's queue but not the framer's copy of the records already sent, so
-the emitter raises ``map_abort`` once in its first cycle out of reset. No map can be open that
-early, because the initialization sweep runs first.
+the emitter asserts ``map_abort`` once, in the cycle after its first cycle out of reset (the third
+cycle after ``rst_n`` rises). No map can be open that early, because the initialization sweep runs
+first.
 
 Configuration
 -------------
@@ -371,16 +358,19 @@ from the activation manager's port does.
 
 The PLOAMu table holds a few ONU requests in flip-flops. Requests are armed at a strobe, charged
 by the sweep engine when an ONU's burst opens and removed at the next strobe once a map that
-carried them was sent. An ONU whose T-CONTs can never open a burst would hold an entry for good.
-To catch that, the table watches the fixed sweep's reads on the shared SRAM read buses and notes
-for each entry whether a live T-CONT of its ONU that can open a burst and the ONU's live active
-bit went by. A T-CONT can open a burst when it is valid and report-sourced, has a fixed rate, is
-monitor-sourced with a maximum, or in the co build is hint-enabled with a maximum and an assured
-rate or weight. This is one small decode of the live entry, shared by all table entries. When the
-fixed sweep ends, an armed request that saw neither or only one is withdrawn, unless it was
-written again after the strobe. The sweep's ONU reads carry no tag, so the table delays the read
-address by the read latency to pair it with the data. This costs two comparators per entry and no
-SRAM cycle.
+carried them was sent. A PLOAM_REQ write enters the table a cycle after its access phase, in step
+with the sequencer's strobe, which also comes a cycle late, so a write in the framer's strobe cycle
+is not armed by that strobe.
+
+An ONU whose T-CONTs can never open a burst would hold an entry for good. To catch that, the table
+watches the fixed sweep's reads on the shared SRAM read buses and notes for each entry whether a
+live T-CONT of its ONU that can open a burst and the ONU's live active bit went by. A T-CONT can
+open a burst when it is valid and either is report-sourced, has a fixed rate, is monitor-sourced
+with a maximum, or in the co build is hint-enabled with a maximum and an assured rate or weight.
+This is one small decode of the live entry, shared by all table entries. When the fixed sweep
+ends, an armed request that saw neither or only one is withdrawn, unless it was written again after
+the strobe. The sweep's ONU reads carry no tag, so the table delays the read address by the read
+latency to pair it with the data. This costs two comparators per entry and no SRAM cycle.
 
 Deviations from the original plan
 ---------------------------------
