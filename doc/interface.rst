@@ -774,8 +774,8 @@ met in full and at G or more is owed nothing more, and its deficit is cleared.
 A slot passed by for want of room keeps its allowance, so it loses nothing by its place in the
 ring, and the room that it cannot use goes to the slots after it. It is left out of W, E and the
 count n of the next round (see `Later rounds`_), because the room only falls during a pass and
-the slot cannot be served by a later round of it. Room that no slot can use stays idle. It is
-less than G plus one burst's extras.
+the slot cannot be served by a later round of it. Room that only slots passed by for want of
+room could use stays idle, and it is less than G plus one burst's extras.
 
 The surplus rounds end the moment a grant or a probe brings R to 0. The round then in progress is
 unfinished unless that happened at slot N-1, with P where the last grant left it. A probe does
@@ -908,15 +908,18 @@ Call the words of a map not spent on overhead or quiet windows its data room. Ev
 map, the first after a commit included, grants at least 99% of its data room, whatever the weights
 and maxima, when all of the following hold:
 
-* The minimum grant plus one burst's extras is below 1% of the data room. A cut or a slot passed
-  by for want of room can leave that much unused.
+* The minimum grant plus one burst's extras is below 1% of the data room. A slot passed by for
+  want of room can leave that much unused.
 * Every T-CONT that takes surplus has a share of at least G words a frame, or its whole remaining
   demand or maximum. T-CONTs held below G gather their quanta without using them, and four fresh
   rounds can end with their allowances still short of G and room idle.
-* In the first map after a reset, whose first fresh round starts from zero, four rounds of water
-  filling reach the level. Maxima nested in more groups than the rounds can leave room idle that
-  a later round would have filled. From the second map on, the first fresh round starts from the
-  carried level.
+* The first fresh round steps from the carried level L, or, when it starts from zero, four fresh
+  rounds of water filling reach the level. It starts from zero in the last case of the quantum
+  under `Level of the first fresh round`_: while L is 0, as it is after a reset until a round with
+  a quantum above 0 has run, and when no T-CONT is left short at L and the words at L do not fit
+  in the room. From zero each fresh round can stop at one more group of nested maxima, so maxima
+  nested in more groups than there are rounds leave room idle that a later round would have
+  filled.
 
 The resume pointer is 0 after reset, with no round unfinished. The quantum of the first fresh
 round is shown in QUANTUM and the level L in LEVEL.
