@@ -1,4 +1,4 @@
-// PLOAMu table under ONUs that open no burst, and a reset of the block alone in the pack phase
+// PLOAMu table under ONUs that open no burst, and resets of the block alone in the pack phase
 
 // ONUs 0 to 7 serve the requests. The other eight ONUs (100 to 107, or 8 to 15 at small size)
 // hold requests that can never open a burst.
@@ -386,6 +386,242 @@ task automatic test_reset_pack();
   env.check_counters();
 endtask
 
+// Rising edges of clk seen by the reset watch, in all and since the latest release of rst_n
+// (edge 1 is the first with rst_n high, 0 while it is low)
+longint defects_edge;
+int defects_since_release;
+longint defects_abort_edges[$];
+int defects_map_id;
+int defects_held_ids[$];
+bit defects_watching;
+
+// Checks every edge against the reset rules, and frames the records by the map they were sent
+// in. A reset starts a new map for this framer, so records that a reset cut and no map_abort
+// dropped show up at the next map_done.
+task automatic defects_watch_reset();
+  defects_since_release = 1000;
+  while (defects_watching) begin
+    @(posedge env.vif.clk);
+    defects_edge++;
+    if (env.vif.rst_n !== 1'b1) begin
+      if (defects_since_release > 0) defects_map_id++;
+      defects_since_release = 0;
+    end else if (defects_since_release < 1000) begin
+      defects_since_release++;
+    end
+
+    // Ports closed until the block has left reset at edge 2
+    if (defects_since_release <= 2 && (env.vif.rec_valid === 1'b1 || env.vif.pready === 1'b1 ||
+                                       env.vif.qw_ready === 1'b1 || env.vif.hint_ready === 1'b1))
+    begin
+      env.error($sformatf(
+                "reset_twice: rec_valid %b, pready %b, qw_ready %b or hint_ready %b high at edge %0d after the release",
+                env.vif.rec_valid,
+                env.vif.pready,
+                env.vif.qw_ready,
+                env.vif.hint_ready,
+                defects_since_release
+                ));
+    end
+
+    // map_abort at edge 4 of every release and nowhere else
+    if (env.vif.map_abort === 1'b1) begin
+      defects_abort_edges.push_back(defects_edge);
+      env.check(defects_since_release == 4, $sformatf(
+                "reset_twice: map_abort at edge %0d after the release (0 while rst_n is low)",
+                defects_since_release
+                ));
+    end else begin
+      env.check(defects_since_release != 4,
+                "reset_twice: no map_abort at edge 4 after the release");
+    end
+
+    // The framer's records, each tagged with its map
+    if (env.vif.rec_valid === 1'b1 && env.vif.rec_ready === 1'b1) begin
+      defects_held_ids.push_back(defects_map_id);
+    end
+    if (env.vif.map_abort === 1'b1) begin
+      defects_held_ids.delete();
+      defects_map_id++;
+    end
+    if (env.vif.map_done === 1'b1) begin
+      int others = 0;
+      foreach (defects_held_ids[index]) begin
+        if (defects_held_ids[index] != defects_map_id) others++;
+      end
+      env.check(others == 0, $sformatf(
+                "reset_twice: the framer holds %0d records of an earlier map at a map_done with map_count %0d",
+                others,
+                env.vif.map_count
+                ));
+      defects_held_ids.delete();
+      defects_map_id++;
+    end
+  end
+endtask
+
+function automatic string defects_edges_text(longint edges[$]);
+  string text = "";
+  foreach (edges[index]) text = {text, $sformatf(index > 0 ? " %0d" : "%0d", edges[index])};
+  return edges.size() > 0 ? text : "none";
+endfunction
+
+// rst_n stays high for `gap` edges between the two resets: the second reset starts before the
+// map_abort of the first release for a gap of 1 to 3, and after it from 4 on
+function automatic int defects_gap(int choice);
+  return choice < 5 ? choice + 1 : $urandom_range(40, 6);
+endfunction
+
+// As reset_pack, a reset of 1 to 6 cycles after 1 to 40 records of a map, but rst_n falls again
+// for 1 to 6 cycles after the given gap. Every edge from the first fall on is checked by the
+// watch, and the aborts of each iteration are matched with the releases. Each run of six
+// iterations takes gaps of 1 to 5 and one of 6 to 40 in random order.
+task automatic test_reset_twice();
+  int iterations;
+  int choices[$];
+  bit kinds_seen[int];
+  if (!$value$plusargs("iterations=%d", iterations)) iterations = 6;
+  env.cfg.ready_percent = 5;
+  env.start();
+  defects_pack_provision();
+  env.run_frames(3);
+  defects_edge   = 0;
+  defects_map_id = 0;
+  defects_held_ids.delete();
+  defects_abort_edges.delete();
+  defects_watching = 1;
+  fork
+    defects_watch_reset();
+  join_none
+
+  for (int iteration = 0; iteration < iterations; iteration++) begin
+    int target;
+    int first_cycles;
+    int second_cycles;
+    int choice;
+    int gap;
+    int taken;
+    int compared;
+    longint window;
+    longint margin;
+    longint first_fall;
+    longint first_release;
+    longint last_release;
+    longint expected[$];
+    longint seen[$];
+    string seen_text;
+    string expected_text;
+    olv_apb_item item;
+    olv_map_result last;
+    if (choices.size() == 0) begin
+      for (int kind = 0; kind < 6; kind++) choices.push_back(kind);
+      choices.shuffle();
+    end
+    target = $urandom_range(40, 1);
+    first_cycles = $urandom_range(6, 1);
+    second_cycles = $urandom_range(6, 1);
+    choice = choices.pop_front();
+    gap = defects_gap(choice);
+    kinds_seen[choice] = 1;
+    window = first_cycles + gap + second_cycles + 8;
+    margin = 2 * env.cfg.num_tcont + 64 + window;
+
+    // The map to cut, in its pack phase
+    env.run_frames(1);
+    while (env.downstream.held.size() < target && env.open_map.done_cycle < 0) begin
+      @(negedge env.vif.clk);
+    end
+    taken = env.downstream.held.size();
+    if (taken < target) begin
+      env.error($sformatf("reset_twice: the map ended after %0d records, before the reset", taken));
+      break;
+    end
+    env.check(env.downstream.next_strobe - env.now > margin, $sformatf(
+              "reset_twice: the pack phase runs until %0d cycles before the strobe, %0d are needed",
+              env.downstream.next_strobe - env.now,
+              margin
+              ));
+    $display(
+        "reset_twice: rst_n low for %0d cycles in cycle %0d of frame %0d after %0d records, high for %0d edges, low for %0d cycles",
+        first_cycles, env.now - env.last_strobe_cycle, env.current_frame(), taken, gap,
+        second_cycles);
+
+    // Two resets; the framer takes every record offered meanwhile
+    env.cfg.ready_percent = 100;
+    first_fall = defects_edge + 1;
+    env.vif.rst_n = 1'b0;
+    env.wait_cycles(first_cycles);
+    env.vif.rst_n = 1'b1;
+    first_release = defects_edge + 1;
+    env.wait_cycles(gap);
+    env.vif.rst_n = 1'b0;
+    env.wait_cycles(second_cycles);
+    env.vif.rst_n = 1'b1;
+    last_release  = defects_edge + 1;
+
+    // First cycle out of reset: an APB read of STATUS and rec_ready high
+    @(negedge env.vif.clk);
+    env.cfg.ready_percent = 5;
+    item = new();
+    item.write = 0;
+    item.addr = RegStatus;
+    env.apb.pending.push_back(item);
+    env.downstream.ready_cycle = env.release_cycle + 2;
+    env.check(env.release_cycle == env.now && defects_edge == last_release, $sformatf(
+              "reset_twice: the environment saw the release at %0d, the watch at edge %0d of %0d",
+              env.release_cycle,
+              last_release,
+              defects_edge
+              ));
+    while (!item.done) @(negedge env.vif.clk);
+    env.check(item.setup_cycle == env.release_cycle + 2 && !item.pslverr, $sformatf(
+              "reset_twice: APB access in cycle %0d with PSLVERR %b, the first cycle out of reset is %0d",
+              item.setup_cycle,
+              item.pslverr,
+              env.release_cycle + 2
+              ));
+    env.check(!item.rdata[StatusInitDone], "reset_twice: STATUS shows initialization done at once");
+
+    // One map_abort per release whose rst_n stays high through edge 4
+    env.wait_cycles(8);
+    if (gap >= 4) expected.push_back(first_release + 3);
+    expected.push_back(last_release + 3);
+    foreach (defects_abort_edges[index]) begin
+      if (defects_abort_edges[index] >= first_fall) begin
+        seen.push_back(defects_abort_edges[index] - first_fall + 1);
+      end
+    end
+    foreach (expected[index]) expected[index] -= first_fall - 1;
+    seen_text = defects_edges_text(seen);
+    expected_text = defects_edges_text(expected);
+    env.check(seen_text == expected_text, $sformatf(
+              "reset_twice: map_abort at edges %s counted from the first fall of rst_n, expected %s",
+              seen_text,
+              expected_text
+              ));
+
+    // Provision again and run two maps with the model
+    env.wait_init();
+    env.check_counters();
+    compared = env.maps_compared;
+    defects_pack_provision();
+    env.run_frames(3);
+    last = env.maps[$];
+    env.check(env.maps_compared >= compared + 2 && last.status == 1 && last.records.size() > 0,
+              $sformatf(
+              "reset_twice: %0d maps compared with the model after the reset, the last with status %0d and %0d records",
+              env.maps_compared - compared,
+              last.status,
+              last.records.size()
+              ));
+    defects_abort_edges.delete();
+  end
+  defects_watching = 0;
+  env.check_counters();
+  $display("reset_twice: %0d of the 6 kinds of gap covered (1 to 5 edges, 6 to 40 edges)",
+           kinds_seen.size());
+endtask
+
 task automatic run_defect_test(string name, output bit matched);
   matched = 1;
   case (name)
@@ -396,6 +632,7 @@ task automatic run_defect_test(string name, output bit matched);
     "ploam_can_open": test_ploam_can_open();
     "ploam_open_window": test_ploam_open_window();
     "reset_pack": test_reset_pack();
+    "reset_twice": test_reset_twice();
     default: matched = 0;
   endcase
 endtask
