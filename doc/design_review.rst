@@ -291,8 +291,9 @@ The other three were gaps in the specification, which now settles them.
        a count of 400, with overlapping StartTimes.
      - high
      - ``map_abort`` is asserted once as the block leaves reset, in the third cycle after
-       ``rst_n`` rises, whether or not a map was cut.
-     - ``reset_pack``, ``stress_reset``, ``olv_emit`` reset-abort assertions
+       ``rst_n`` rises, whether or not a map was cut. A reset that starts again before it gives
+       one, after its own release.
+     - ``reset_pack``, ``reset_twice``, ``stress_reset``, ``olv_emit`` reset-abort assertions
    * - A T-CONT whose burst needs 361 extra words, with 376 words left after the fixed grants, was
        cut with a grant of 0. The rounds ended at it and every later pass's finishing round
        resumed there, so a T-CONT after it on an open burst got nothing and the room stayed idle.
