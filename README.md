@@ -92,21 +92,33 @@ well; `make synth` only reports its figures, which are read against the targets 
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 17,570 cycles | `make test VARIANT=sr TEST=worst_case` |
-| The longest pass the rules allow, a finishing round and three fresh rounds | within 30,000 cycles | 17,116 cycles (8 such maps of 48) | `make test VARIANT=sr TEST=worst_rounds` |
-| Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 99.526% (lowest of 15 maps) | `make test VARIANT=sr TEST=overload_fill` |
-| The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 99.713% (lowest of 24 maps; 99.910% with seed 2) | `make test VARIANT=sr TEST=overload_mixed` |
-| The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps, one round each) | `make test VARIANT=sr TEST=overload_nested` |
-| The same with weights 1, maxima of 4 to 256 words in six groups and 16 unlimited, every map from the second | at least 99% | 100.000% (64 maps; first map 97.450%); 99.896% after a commit that changes a quarter of the T-CONTs | `make test VARIANT=sr TEST=surplus_level` |
-| The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 99.881% and 99.824% (first maps 100%) | `make test VARIANT=sr TEST=surplus_record`, `SEED=2 ARGS=+weights=16` |
-| The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 99.657% (lowest of 32 maps) | `make test VARIANT=sr TEST=surplus_bursts` |
-| The same under random commits of weights, maxima and quiet windows | at least 99% | 99.933% (46 maps after 25 changes) | `make test VARIANT=sr TEST=overload_churn` |
-| Idle words after a round cut at the last slot | less than the minimum grant plus one burst's extras | 0 words in 7 cuts | `make test VARIANT=sr TEST=surplus_cut` |
+| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 14,253 cycles (highest of 6 maps) | `make test VARIANT=sr TEST=worst_case` |
+| The same with 2N status records in every frame, and 3N hints in co, placed at the strobe, from cycle 8,000 or spread | within 30,000 cycles | sr 15,950 cycles, co 18,349 cycles (highest of 16 maps) | `make test VARIANT=sr TEST=traffic_worst`, `make test VARIANT=co TEST=traffic_worst` |
+| The longest pass the rules allow, a finishing round and four fresh rounds | within 30,000 cycles | 17,896 cycles (highest of 48 maps), 9 such passes, the one from slot 10 in 17,557 cycles | `make test VARIANT=sr TEST=worst_rounds` |
+| Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 100.000% (lowest of 15 maps), first maps after 7 changes 100.000% | `make test VARIANT=sr TEST=overload_fill` |
+| The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 100.000% with both seeds (lowest of 24 maps), first maps 100.000% | `make test VARIANT=sr TEST=overload_mixed`, `make test VARIANT=sr TEST=overload_mixed SEED=2` |
+| The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps), first map 100.000% | `make test VARIANT=sr TEST=overload_nested` |
+| The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | at least 99% | 97.509% in the first map after reset, missed (known issues); 100.000% in the 64 maps after it and in the 16 maps after a commit that changes a quarter of the T-CONTs | `make test VARIANT=sr TEST=surplus_level` |
+| The same with maxima nested in five groups and every T-CONT polled from the first map | at least 99% | 88.944% in the first overloaded map, missed (known issues), the only one of 16 maps below 99% | `make test VARIANT=sr TEST=surplus_nested_first` |
+| The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 100.000% with both (first map and 24 maps after it) | `make test VARIANT=sr TEST=surplus_record`, `make test VARIANT=sr TEST=surplus_record SEED=2 ARGS=+weights=16` |
+| The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 100.000% (first map and 32 maps after it) | `make test VARIANT=sr TEST=surplus_bursts` |
+| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 88.243% (lowest of 120 maps, 6 below 99%), missed (known issues); first map 100.000% | `make test VARIANT=sr TEST=surplus_held_level` |
+| The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited | at least 99% | 87.153% (lowest of 24 maps, 1 below 99%), missed (known issues); first map 100.000% | `make test VARIANT=sr TEST=surplus_extras_room` |
+| The same with weight 1, random Alloc-IDs, one T-CONT in five with a small fixed or assured rate | at least 99% | 100.000% with both seeds (first map and 39 maps after it) | `make test VARIANT=sr TEST=overload_steady SEED=5`, `make test VARIANT=sr TEST=overload_steady SEED=7` |
+| The same under random commits of weights, maxima and quiet windows | at least 99% | 100.000% (lowest of 48 maps), first maps after 48 changes 100.000% | `make test VARIANT=sr TEST=overload_churn` |
+| Idle words after a round ends in a cut, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras | 0 words after each of 22 cuts (18 at slot 1,023), 0 in any of 48 maps | `make test VARIANT=sr TEST=surplus_cut` |
+| A slot whose record cannot fit (Alloc-ID 3, on a burst of 360 extra words) ahead of one that can (Alloc-ID 100, 50 new words a frame on an open burst) | no map leaves the minimum grant or more idle while a later T-CONT is owed words | none of 24 maps, at most 376 words idle; Alloc-ID 100 took its 50 words in 9 maps and 1,100 words in all, because a poll of Alloc-ID 3 opens its burst of 361 words and leaves 15 in the maps where it is made | `make test VARIANT=sr TEST=surplus_unfit` |
+| The same with a minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach, ahead of 50 T-CONTs of maximum 50 | every T-CONT owed its maximum takes it | 0 of 1,200 T-CONT maps short, no map empty | `make test VARIANT=sr TEST=surplus_unfit_large` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
-| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.09 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
-| The same with weights 1 to 16 and low maxima | within one quantum | 0.76 quanta (0.38 at small size) | `make test VARIANT=sr TEST=fairness_mixed` |
-| The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.12 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
+| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.03 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
+| The same with weights 1 to 16 and low maxima | within one quantum | 0.74 quanta (0.32 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
+| The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
+| The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.46 quanta (Alloc-ID 500: 994 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
+| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 2.10 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed` |
+| The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1, among 1,023 of weight 1 | within one quantum | 0.00 quanta (Alloc-ID 1023: 1,726 surplus words against a share of 1,726.0) | `make test VARIANT=sr TEST=fairness_weight_commit` |
+| The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
+| The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | missed (known issues), none of 3 maps ends before the strobe; with the strobe moved 8,000 cycles later the map ends in cycle 39,102 (sr) and 40,909 (co) | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
 | Standard cells, SRAM macros excluded | under 30,000 | sr 27,454, co 28,863 | `make synth` |
 | Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +246.2 ps, co +67.3 ps | `make synth` |
 | Nets routed and router DRC violations | every net, none | sr 35,119 of 35,119 and 0, co 40,633 of 40,633 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
@@ -117,9 +129,18 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 23 killed, 7 proved equivalent, none waived | `make mutants` |
 
-The first row runs a commit sweep and every surplus round that the population needs. The second
-row uses weights 1 to 16 and no guarantee, so that low weights are held below the minimum grant
-and passes of a finishing round and three fresh rounds come often. The layout figures are for the whole block
+The first row runs a commit sweep and every surplus round that the population needs. The third
+uses weight 1, no guarantee and a minimum grant of 110 words, about four times the surplus of one
+T-CONT, so that T-CONTs are held for several rounds and some passes run a finishing round and then
+four fresh rounds. That is the longest pass, because the finishing round does not count among the
+four. A fill figure is taken over the overloaded maps, in which the T-CONTs ask for more data
+words than the map leaves. The first overloaded map after the reset, after each commit and after
+each new quiet prefix counts as well, and the rows give its lowest figure where the test reports
+it. A fairness figure compares each T-CONT's surplus over the maps with the sum of its max-min
+fair shares of their room, in quanta of the larger of its weight times the largest round quantum
+and the minimum grant.
+
+The layout figures are for the whole block
 at 50% core utilisation (sr 231.5 um square with 33 SRAM macros, co 277.2 um square with 49), after
 detailed route, with the macros' single timing view at both corners. The cell counts after layout
 (sr 32,411, co 37,252) include the buffers added by timing and hold repair.
