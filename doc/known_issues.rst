@@ -44,11 +44,14 @@ without failing.
    * - ``make coverage`` takes about 7.5 minutes on 8 cores
      - Most of it is compiling the testbench, whose test sequences become very large functions.
        The run is in CI, whose whole run took 16.5 minutes.
-   * - Overload fill at small size with quiet windows: 98.8% in ``overload_fill`` at 4,000-word
-       frames (measured for release 1.0, not in the regression list)
-     - A cut can leave up to a minimum grant and one burst's extras unused, which is more than 1%
-       of a small frame's room. The specification states the fill bound only where that sum is
-       below 1% of the room. The full-size figure is the target's.
+   * - Overload fill at small size with quiet windows: ``overload_fill`` at 4,000-word frames
+       fails its check of the first overloaded maps with 0.000%
+     - Its quiet window of 20,000 words covers whole frames at this size, and the testbench counts
+       a map that leaves no room for data as overloaded and filled 0%. The maps with room fill
+       100.000%. A cut can also leave up to a minimum grant and one burst's extras unused, which
+       is more than 1% of a small frame's room, and the specification states the fill bound only
+       where that sum is below 1% of the room. The full-size figure is the target's. The line is
+       ``known:``.
    * - A round abandoned by an early strobe or cut by a deadline stays unfinished, and its
        quantum cannot be read back over APB
      - The next pass finishes it at the saved quantum. The testbench reads RESUME's unfinished
@@ -114,8 +117,9 @@ without failing.
      - A T-CONT stopped at its maximum gathers later quanta only up to its deficit at the start of
        the rounds, so the quanta of the frames in which it reaches its maximum are not owed to it,
        while its share over 64 frames lies below its maximum. Alloc-ID 1012 (weight 8, maximum
-       32) ends 67.2 words behind (1,980 surplus words against 2,047.2). The seed 2 line is
-       ``known:``.
+       32) ends 67.2 words behind (1,980 surplus words against 2,047.2), and with seeds 3 to 5
+       the worst T-CONT is 23.9 to 46.0 words behind in the same way. The lines of seeds 2 to 5
+       are ``known:``.
    * - The sweep unit test at full size does not reach its scenario of extras owed for
        passed-over slots with seed 3 (``sweep_steady 3``)
      - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
