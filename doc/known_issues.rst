@@ -98,13 +98,14 @@ without failing.
      - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a
        frame and is held most frames. The first fresh round steps down to 0 and the later rounds
        are sized over W and n of every open slot, held ones included, so four rounds hand out only
-       the share of the T-CONTs already at G. The specification promises 99% here, since G plus
-       one burst's extras (85 words) is below 1% of the room. The line is ``known:``.
+       the share of the T-CONTs already at G. The requirements ask for 99% under any overload,
+       while the specification states its fill bound only where every T-CONT that takes surplus
+       has a share of at least G, which this population breaks. The line is ``known:``.
    * - Maxima nested in five groups leave the first overloaded map at 88.944%
        (``surplus_nested_first``, against 99%)
      - From a level of 0 each fresh round stops one group, and the fifth group would need a
-       fifth round, which the four-round budget of the requirements does not allow. Later maps
-       start from the carried level and fill 100%. The line is ``known:``.
+       fifth round, which the four-round budget of the requirements does not allow. The other 15
+       maps measured start from the carried level and fill at least 99%. The line is ``known:``.
    * - Burst extras large against the room for data leave 12.8% of it idle
        (``surplus_extras_room``: 87.153%, against 99%)
      - With overhead 359, 100 capped T-CONTs on ONUs of their own leave 370 words, too few for a
