@@ -42,6 +42,15 @@ task automatic surplus_first_map(string label, output real fill);
   target_dense_intake(env.cfg.num_tcont);
   env.run_frames(1);
   env.wait_map_done();
+  fill = 0.0;
+  if (!target_has_room(env.open_map)) begin
+    env.error($sformatf(
+              "%s: first map of the population (frame %0d) has no room for data",
+              label,
+              env.open_map.frame
+              ));
+    return;
+  end
   fill = target_fill(env.open_map);
   $display(
       "%s: first map of the population (frame %0d) fills %0.3f%%, %0d rounds, QUANTUM %0d, %0d T-CONTs held below the minimum grant",
@@ -84,7 +93,9 @@ task automatic test_surplus_level();
   real worst;
   real lowest;
   real lowest_after = 100.0;
-  real first_after = 0.0;
+  string first_after = "not measured";
+  int measured_after = 0;
+  int no_room_after = 0;
   env.cfg.watchdog_cycles = (64 + 48) * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
@@ -96,8 +107,9 @@ task automatic test_surplus_level();
   env.run_frames(1);
   target_fairness_run("surplus_level", 64, weights, maxima, assured, 0, 1, worst, lowest);
   $display(
-      "FIGURE surplus_level: %0.3f%% lowest fill of 64 maps from the second of the population (first map %0.3f%%), %0.2f quanta from the fair share at worst",
-      lowest, first_fill, worst);
+      "FIGURE surplus_level: %0.3f%% lowest fill of %0d maps from the second of the population (first map %0.3f%%, %s), %0.2f quanta from the fair share at worst",
+      lowest, 64 - target_fair_no_room, first_fill, target_no_room_text(target_fair_no_room),
+      worst);
   env.check(
       lowest >= TargetFillPercent, $sformatf(
       "surplus_level: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
@@ -117,16 +129,27 @@ task automatic test_surplus_level();
     real fill;
     env.wait_map_done();
     surplus_check_registers("surplus_level after the change");
+    if (!target_has_room(env.open_map)) begin
+      $display("surplus_level: map %0d after the change has no room for data", index + 1);
+      no_room_after++;
+      env.run_frames(1);
+      continue;
+    end
     fill = target_fill(env.open_map);
     $display("surplus_level: map %0d after the change fills %0.3f%%, %0d rounds%s", index + 1, fill,
              env.model.rounds_run(), env.model.finishing_round() ? " with a finishing round" : "");
-    if (index == 0) first_after = fill;
-    else if (fill < lowest_after) lowest_after = fill;
+    if (index == 0) begin
+      first_after = $sformatf("%0.3f%%", fill);
+    end else begin
+      measured_after++;
+      if (fill < lowest_after) lowest_after = fill;
+    end
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_level change: %0.3f%% lowest fill of the 15 maps from the second after a commit that changed a quarter of the T-CONTs (first map %0.3f%%)",
-      lowest_after, first_after);
+      "FIGURE surplus_level change: %0.3f%% lowest fill of %0d maps from the second after a commit that changed a quarter of the T-CONTs (first map %s, %s)",
+      lowest_after, measured_after, first_after, target_no_room_text(no_room_after));
+  env.check(measured_after > 0, "surplus_level: no map with room for data after the change");
   env.check(lowest_after >= TargetFillPercent, $sformatf(
             "surplus_level: fill %0.3f%% from the second map after the change, target %0.1f%%",
             lowest_after,
@@ -148,6 +171,8 @@ task automatic test_surplus_cut();
   int most_idle = 0;
   int most_idle_cut = 0;
   int limit;
+  int no_room = 0;
+  string no_room_text;
   real first_fill;
   real lowest = 100.0;
   env.cfg.watchdog_cycles = (48 + 24) * longint'(env.cfg.frame_words);
@@ -171,8 +196,12 @@ task automatic test_surplus_cut();
       continue;
     end
     surplus_check_registers("surplus_cut");
-    fill = target_fill(env.open_map);
-    if (fill < lowest) lowest = fill;
+    if (!target_has_room(env.open_map)) begin
+      no_room++;
+    end else begin
+      fill = target_fill(env.open_map);
+      if (fill < lowest) lowest = fill;
+    end
     idle = target_idle(env.open_map);
     if (idle > most_idle) most_idle = idle;
     env.check(idle < limit, $sformatf(
@@ -196,9 +225,10 @@ task automatic test_surplus_cut();
     end
     env.run_frames(1);
   end
+  no_room_text = target_no_room_text(no_room);
   $display(
-      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map, lowest fill %0.3f%% (first map %0.3f%%)",
-      cut_maps, last_cuts, last, most_idle_cut, most_idle, lowest, first_fill);
+      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map, lowest fill %0.3f%% (first map %0.3f%%, %s)",
+      cut_maps, last_cuts, last, most_idle_cut, most_idle, lowest, first_fill, no_room_text);
   env.check(cut_maps > 0, "surplus_cut: no map ended with a cut");
 endtask
 
@@ -215,6 +245,7 @@ task automatic test_surplus_record();
   real first_fill;
   real lowest = 100.0;
   int measured = 0;
+  int no_room = 0;
   void'($value$plusargs("weights=%d", spread));
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
@@ -244,10 +275,11 @@ task automatic test_surplus_record();
               ));
   end
   env.run_frames(1);
-  target_measure_fill("surplus_record", 24, 0, lowest, measured);
+  target_measure_fill("surplus_record", 24, 0, lowest, measured, no_room);
   $display(
-      "FIGURE surplus_record: first map %0.3f%% with %0d T-CONTs above round 1's words, lowest fill %0.3f%% of %0d maps from the second, weights 1 to %0d",
-      first_fill, beyond, lowest, measured, spread);
+      "FIGURE surplus_record: first map %0.3f%% with %0d T-CONTs above round 1's words, lowest fill %0.3f%% of %0d maps from the second, weights 1 to %0d, %s",
+      first_fill, beyond, lowest, measured, spread, target_no_room_text(no_room));
+  env.check(measured > 0, "surplus_record: no map with room for data was measured");
   env.check(
       lowest >= TargetFillPercent, $sformatf(
       "surplus_record: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
@@ -264,6 +296,8 @@ task automatic test_surplus_bursts();
   int small_onus = env.cfg.num_onu / 4;
   int closed_maps = 0;
   int most_closed = 0;
+  int measured = 0;
+  int no_room = 0;
   real first_fill;
   real lowest = 100.0;
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
@@ -296,13 +330,20 @@ task automatic test_surplus_bursts();
     for (int onu = 0; onu < small_onus; onu++) if (!open.exists(onu)) closed++;
     if (closed > 0) closed_maps++;
     if (closed > most_closed) most_closed = closed;
-    fill = target_fill(env.open_map);
-    if (fill < lowest) lowest = fill;
+    if (!target_has_room(env.open_map)) begin
+      no_room++;
+    end else begin
+      fill = target_fill(env.open_map);
+      if (fill < lowest) lowest = fill;
+      measured++;
+    end
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_bursts: %0.3f%% lowest fill of 32 maps from the second (first map %0.3f%%); %0d maps left some of the %0d low-weight ONUs without a burst, at most %0d",
-      lowest, first_fill, closed_maps, small_onus, most_closed);
+      "FIGURE surplus_bursts: %0.3f%% lowest fill of %0d maps from the second (first map %0.3f%%, %s); %0d maps left some of the %0d low-weight ONUs without a burst, at most %0d",
+      lowest, measured, first_fill, target_no_room_text(no_room), closed_maps, small_onus,
+      most_closed);
+  env.check(measured > 0, "surplus_bursts: no map with room for data was measured");
   env.check(closed_maps > 0, "surplus_bursts: every low-weight ONU opened its burst in every map");
   env.check(
       lowest >= TargetFillPercent, $sformatf(
@@ -342,8 +383,9 @@ task automatic test_surplus_aging();
   target_watch_oldest = 0;
   target_fairness_run("surplus_aging", 64, weights, maxima, assured, 0, 1, worst, lowest);
   $display(
-      "FIGURE surplus_aging: weight-1 T-CONTs held with a deficit in %0d T-CONT maps, %0d polls, oldest report %0d frames, %0.2f quanta from the fair share at worst, lowest fill %0.3f%%",
-      target_watch_held, target_watch_polls, target_watch_oldest, worst, lowest);
+      "FIGURE surplus_aging: weight-1 T-CONTs held with a deficit in %0d T-CONT maps, %0d polls, oldest report %0d frames, %0.2f quanta from the fair share at worst, lowest fill %0.3f%% (%s)",
+      target_watch_held, target_watch_polls, target_watch_oldest, worst, lowest,
+      target_no_room_text(target_fair_no_room));
   env.check(target_watch_held > 0,
             "surplus_aging: no weight-1 T-CONT was held below the minimum grant");
   env.check(target_watch_polls > 0, "surplus_aging: no poll kept a held T-CONT's report fresh");
@@ -385,10 +427,12 @@ task automatic test_overload_churn();
   int next_change = 4;
   int changes = 0;
   int measured = 0;
+  int no_room = 0;
   int previous_prefix = -1;
   bit changed = 1;
   real lowest = 100.0;
   int lowest_frame = -1;
+  string lowest_map = "";
   env.cfg.watchdog_cycles = (96 + 24) * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
@@ -412,10 +456,12 @@ task automatic test_overload_churn();
                 "overload_churn: map of frame %0d did not end normally", env.open_map.frame));
     end else if (changed) begin
       changed = 0;
+    end else if (!target_has_room(env.open_map)) begin
+      no_room++;
     end else begin
       fill = target_fill(env.open_map);
       measured++;
-      if (fill < lowest) begin
+      if (lowest_frame < 0 || fill < lowest) begin
         lowest = fill;
         lowest_frame = env.open_map.frame;
       end
@@ -440,9 +486,10 @@ task automatic test_overload_churn();
     end
     env.run_frames(1);
   end
+  if (lowest_frame >= 0) lowest_map = $sformatf("map of frame %0d, ", lowest_frame);
   $display(
-      "FIGURE overload_churn: %0.3f%% lowest fill of %0d maps from the second after each of %0d changes (map of frame %0d)",
-      lowest, measured, changes, lowest_frame);
+      "FIGURE overload_churn: %0.3f%% lowest fill of %0d maps from the second after each of %0d changes (%s%s)",
+      lowest, measured, changes, lowest_map, target_no_room_text(no_room));
   env.check(measured >= 32, $sformatf("overload_churn: only %0d maps were measured", measured));
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload_churn: fill %0.3f%% from the second map after a change, target %0.1f%%",
@@ -696,6 +743,7 @@ task automatic test_overload_steady();
   real lowest = 100.0;
   int lowest_frame = -1;
   int measured = 0;
+  int no_room = 0;
   env.cfg.watchdog_cycles = 48 * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
@@ -732,6 +780,8 @@ task automatic test_overload_steady();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf(
                 "overload_steady: map of frame %0d did not end normally", env.open_map.frame));
+    end else if (!target_has_room(env.open_map)) begin
+      no_room++;
     end else begin
       fill = target_fill(env.open_map);
       if (env.verbose)
@@ -757,8 +807,8 @@ task automatic test_overload_steady();
     surplus_report_played();
   end
   $display(
-      "FIGURE overload_steady: %0.3f%% lowest fill of %0d maps from the second (map of frame %0d, first map %0.3f%%)",
-      lowest, measured, lowest_frame, first_fill);
+      "FIGURE overload_steady: %0.3f%% lowest fill of %0d maps from the second (map of frame %0d, first map %0.3f%%, %s)",
+      lowest, measured, lowest_frame, first_fill, target_no_room_text(no_room));
   env.check(measured >= 39, $sformatf("overload_steady: only %0d maps were measured", measured));
   env.check(
       lowest >= TargetFillPercent, $sformatf(
@@ -850,18 +900,21 @@ task automatic test_surplus_example();
            env.errors);
 endtask
 
-// Lowest fill of the overloaded maps among `maps` maps from the next one, and the number of them
-// below the fill target
+// Lowest fill of the overloaded maps among `maps` maps from the next one, the number of them
+// below the fill target and the number of maps with no room for data
 task automatic surplus_fill_run(string label, int maps, output real lowest, output int low_maps,
-                                output int lowest_frame);
+                                output int lowest_frame, output int no_room);
   lowest = 100.0;
   low_maps = 0;
   lowest_frame = -1;
+  no_room = 0;
   for (int index = 0; index < maps; index++) begin
     real fill;
     env.wait_map_done();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
+    end else if (!target_has_room(env.open_map)) begin
+      no_room++;
     end else if (target_overloaded(env.open_map)) begin
       fill = target_fill(env.open_map);
       if (env.verbose)
@@ -882,6 +935,8 @@ task automatic surplus_fill_run(string label, int maps, output real lowest, outp
     end
     env.run_frames(1);
   end
+  env.check(lowest_frame >= 0, $sformatf(
+            "%s: no overloaded map with room for data was measured", label));
 endtask
 
 // A fair level below the minimum grant: 1,024 weight-1 T-CONTs, overhead 20 and G = 64, so each
@@ -892,6 +947,7 @@ task automatic test_surplus_held_level();
   int maxima[int];
   int low_maps;
   int lowest_frame;
+  int no_room;
   real lowest;
   env.cfg.watchdog_cycles = (120 + 24) * longint'(env.cfg.frame_words);
   env.start();
@@ -904,10 +960,10 @@ task automatic test_surplus_held_level();
   end
   surplus_provision(weights, maxima);
   env.run_frames(8);
-  surplus_fill_run("surplus_held_level", 120, lowest, low_maps, lowest_frame);
+  surplus_fill_run("surplus_held_level", 120, lowest, low_maps, lowest_frame, no_room);
   $display(
-      "FIGURE surplus_held_level: %0.3f%% lowest fill of the overloaded maps among 120 (map of frame %0d), %0d maps below %0.1f%%, G = 64",
-      lowest, lowest_frame, low_maps, TargetFillPercent);
+      "FIGURE surplus_held_level: %0.3f%% lowest fill of the overloaded maps among 120 (map of frame %0d, %s), %0d maps below %0.1f%%, G = 64",
+      lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
   env.check(lowest >= TargetFillPercent, $sformatf(
             "surplus_held_level: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
             lowest,
@@ -927,6 +983,7 @@ task automatic test_surplus_nested_first();
   int levels[6] = '{1, 36, 143, 318, 490, WordMax};
   int low_maps;
   int lowest_frame;
+  int no_room;
   real lowest;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
@@ -940,10 +997,10 @@ task automatic test_surplus_nested_first();
     if (alloc_id < bounds[group] * env.cfg.num_tcont / 1024) maxima[alloc_id] = levels[group];
   end
   surplus_provision(weights, maxima);
-  surplus_fill_run("surplus_nested_first", 16, lowest, low_maps, lowest_frame);
+  surplus_fill_run("surplus_nested_first", 16, lowest, low_maps, lowest_frame, no_room);
   $display(
-      "FIGURE surplus_nested_first: %0.3f%% lowest fill of the overloaded maps among the first 16 after the commit (map of frame %0d), %0d maps below %0.1f%%",
-      lowest, lowest_frame, low_maps, TargetFillPercent);
+      "FIGURE surplus_nested_first: %0.3f%% lowest fill of the overloaded maps among the first 16 after the commit (map of frame %0d, %s), %0d maps below %0.1f%%",
+      lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
   target_first_report("surplus_nested_first");
 endtask
 
@@ -952,6 +1009,7 @@ endtask
 task automatic test_surplus_extras_room();
   int  low_maps;
   int  lowest_frame;
+  int  no_room;
   real lowest;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
@@ -965,10 +1023,10 @@ task automatic test_surplus_extras_room();
   end
   env.commit();
   env.run_frames(8);
-  surplus_fill_run("surplus_extras_room", 24, lowest, low_maps, lowest_frame);
+  surplus_fill_run("surplus_extras_room", 24, lowest, low_maps, lowest_frame, no_room);
   $display(
-      "FIGURE surplus_extras_room: %0.3f%% lowest fill of the overloaded maps among 24 (map of frame %0d), %0d maps below %0.1f%%, one burst's extras 360 words",
-      lowest, lowest_frame, low_maps, TargetFillPercent);
+      "FIGURE surplus_extras_room: %0.3f%% lowest fill of the overloaded maps among 24 (map of frame %0d, %s), %0d maps below %0.1f%%, one burst's extras 360 words",
+      lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
   env.check(lowest >= TargetFillPercent, $sformatf(
             "surplus_extras_room: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
             lowest,

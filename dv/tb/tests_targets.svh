@@ -78,10 +78,32 @@ function automatic int target_available(olv_map_result map);
   return available;
 endfunction
 
-// Percentage of the words left for data that a map grants as data
+// A map has no room for data when its quiet prefix leaves no more than the smallest live
+// overhead, so that no record fits and no burst is placed, or when its bursts take every word
+// left. The fill bound has nothing to measure there, so the fill figures count such a map apart.
+function automatic bit target_has_room(olv_map_result map);
+  int smallest = env.live_params.overhead[0];
+  int left = env.cfg.frame_words - env.quiet_prefix((map.frame + 1) % 65536);
+  for (int profile = 1; profile < env.cfg.num_profile; profile++)
+  if (env.live_params.overhead[profile] < smallest) smallest = env.live_params.overhead[profile];
+  if (map.records.size() == 0 && left <= smallest) return 0;
+  return target_available(map) != 0;
+endfunction
+
+function automatic string target_no_room_text(int count);
+  return $sformatf("%0d maps with no room for data not measured", count);
+endfunction
+
+// Percentage of the words left for data that a map grants as data. Callers leave out a map with
+// no room for data first, because its fill is 0/0.
 function automatic real target_fill(olv_map_result map);
   int available = target_available(map);
   int data = 0;
+  if (!target_has_room(map)) begin
+    env.error($sformatf("fill asked of the map of frame %0d, which has no room for data", map.frame
+              ));
+    return 0.0;
+  end
   foreach (map.records[index]) begin
     model_rec_t record = map.records[index];
     data += record.grant - (record.dbru ? olv_pkg::DbruWords : 0);
@@ -230,6 +252,7 @@ endfunction
 longint target_fair_measured[int];
 real target_fair_share[int];
 real target_fair_quanta[int];
+int target_fair_no_room;
 
 // Surplus of every T-CONT over `frames` overloaded maps against its max-min fair share. The
 // share of each map is the water filling of the words the map leaves for data, less the assured
@@ -238,7 +261,7 @@ real target_fair_quanta[int];
 // the first fresh round's quantum only, so the largest one of each map comes from the model's
 // rounds. With `quiet` set, quiet windows shorten some of the maps. With `backlogged` set every
 // T-CONT is known to be backlogged, so its cap is its maximum whatever demand the block holds for
-// it. The lowest fill of the maps is returned as well.
+// it. The lowest fill of the maps with room for data is returned as well.
 task automatic target_fairness_run(string figure, int frames, int weights[int], int maxima[int],
                                    int assured[int], bit quiet, bit backlogged, output real worst,
                                    output real lowest_fill);
@@ -247,6 +270,7 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
   real share[int];
   int largest = 0;
   int short_maps = 0;
+  int no_room = 0;
   real worst_words = 0.0;
   int worst_alloc_id = -1;
   worst = 0.0;
@@ -280,8 +304,12 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
     env.check(shown == env.model.carried_level(), $sformatf(
               "LEVEL %0d, the model's carried level %0d", shown, env.model.carried_level()));
     if (env.model.largest_quantum() > largest) largest = env.model.largest_quantum();
-    fill = target_fill(env.open_map);
-    if (fill < lowest_fill) lowest_fill = fill;
+    if (!target_has_room(env.open_map)) begin
+      no_room++;
+    end else begin
+      fill = target_fill(env.open_map);
+      if (fill < lowest_fill) lowest_fill = fill;
+    end
     target_watch_map(env.open_map);
 
     // The room of this map and every T-CONT's cap
@@ -305,6 +333,7 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
 
   target_fair_measured = measured;
   target_fair_share = share;
+  target_fair_no_room = no_room;
   target_fair_quanta.delete();
   foreach (measured[alloc_id]) begin
     real words = (measured[alloc_id] > share[alloc_id]) ? measured[alloc_id] - share[alloc_id] :
@@ -319,15 +348,16 @@ task automatic target_fairness_run(string figure, int frames, int weights[int], 
   end
 
   $display(
-      "FIGURE %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, %0.1f words, largest round quantum %0d/256 words from the model's rounds, minimum grant %0d, %0d maps, lowest fill %0.3f%%)",
+      "FIGURE %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, %0.1f words, largest round quantum %0d/256 words from the model's rounds, minimum grant %0d, %0d maps, lowest fill %0.3f%%, %s)",
       figure, worst, worst_alloc_id, worst_alloc_id < 0 ? 0 : weights[worst_alloc_id],
       worst_alloc_id < 0 ? 0 : maxima[worst_alloc_id], worst_words, largest,
-      env.live_params.min_grant, frames, lowest_fill);
+      env.live_params.min_grant, frames, lowest_fill, target_no_room_text(no_room));
   if (worst_alloc_id >= 0) begin
     $display("%s: Alloc-ID %0d got %0d surplus words, share %0.1f", figure, worst_alloc_id,
              measured[worst_alloc_id], share[worst_alloc_id]);
   end
   env.check(largest > 0, "no surplus round in overload");
+  env.check(no_room < frames, $sformatf("%s: no map with room for data was measured", figure));
   env.check(
       short_maps == 0, $sformatf(
       "%0d of the %0d maps had room for every cap, so they were not overloaded", short_maps, frames
@@ -356,9 +386,11 @@ int target_first_measured = 0;
 real target_first_lowest = 100.0;
 int target_first_frame = -1;
 int target_first_changes = 0;
+int target_first_no_room = 0;
 
 function automatic bit target_overloaded(olv_map_result map);
   longint wanted = 0;
+  if (!target_has_room(map)) return 0;
   foreach (env.population.tconts[alloc_id]) begin
     int demand = env.model.demand_for_invariant(alloc_id);
     int maximum = env.model.max_words(alloc_id);
@@ -394,6 +426,12 @@ task automatic target_first_monitor();
     if (env.open_map.done_cycle < 0) continue;
     seen_strobe = env.open_map.strobe_cycle;
     if (!target_first_pending || env.open_map.status != 1 || !env.open_map.predictable) continue;
+
+    // Still pending, so the first map with room after the change is measured
+    if (!target_has_room(env.open_map)) begin
+      target_first_no_room++;
+      continue;
+    end
     if (!target_overloaded(env.open_map)) continue;
     begin
       real fill = target_fill(env.open_map);
@@ -423,6 +461,7 @@ function automatic void target_first_watch();
   target_first_measured = 0;
   target_first_lowest = 100.0;
   target_first_frame = -1;
+  target_first_no_room = 0;
   fork
     target_first_monitor();
   join_none
@@ -431,8 +470,9 @@ endfunction
 function automatic void target_first_report(string label);
   target_first_on = 0;
   $display(
-      "FIGURE %s first maps: %0.3f%% lowest fill of the first overloaded map after each of %0d changes (%0d measured, map of frame %0d)",
-      label, target_first_lowest, target_first_changes, target_first_measured, target_first_frame);
+      "FIGURE %s first maps: %0.3f%% lowest fill of the first overloaded map after each of %0d changes (%0d measured, map of frame %0d, %s)",
+      label, target_first_lowest, target_first_changes, target_first_measured, target_first_frame,
+      target_no_room_text(target_first_no_room));
   env.check(target_first_measured > 0, $sformatf(
             "%s: no first overloaded map after a change was measured", label));
   env.check(target_first_lowest >= TargetFillPercent, $sformatf(
@@ -445,12 +485,13 @@ function automatic void target_first_report(string label);
 endfunction
 
 // Lowest fill of `maps` consecutive normal maps, from the map of the current frame on, with
-// QUANTUM and LEVEL read in each. With `worked` set, the population of the worked example is
-// steady: every capped T-CONT takes its 10 words and every other one the fair level of 734 words,
-// and less than the minimum grant and one burst's extras stay idle. Its history differs from the
-// example's, so its deficits and quanta may settle elsewhere (surplus_example checks those).
+// QUANTUM and LEVEL read in each, and maps with no room for data counted in `no_room`. With
+// `worked` set, the population of the worked example is steady: every capped T-CONT takes its 10
+// words and every other one the fair level of 734 words, and less than the minimum grant and one
+// burst's extras stay idle. Its history differs from the example's, so its deficits and quanta
+// may settle elsewhere (surplus_example checks those).
 task automatic target_measure_fill(string label, int maps, bit worked, inout real lowest,
-                                   inout int measured);
+                                   inout int measured, inout int no_room);
   for (int index = 0; index < maps; index++) begin
     int unsigned shown;
     int unsigned level;
@@ -481,6 +522,8 @@ task automatic target_measure_fill(string label, int maps, bit worked, inout rea
     end
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("%s: map of frame %0d did not end normally", label, env.open_map.frame));
+    end else if (!target_has_room(env.open_map)) begin
+      no_room++;
     end else begin
       fill = target_fill(env.open_map);
       idle = target_idle(env.open_map);
@@ -616,6 +659,7 @@ task automatic test_overload_fill();
   int  count = env.cfg.num_tcont;
   real lowest = 100.0;
   int  measured = 0;
+  int  no_room = 0;
   int  first_frame;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
@@ -642,6 +686,10 @@ task automatic test_overload_fill();
       env.error($sformatf("no normal map built in frame %0d", frame % 65536));
       continue;
     end
+    if (!target_has_room(map)) begin
+      no_room++;
+      continue;
+    end
     available = env.cfg.frame_words - env.quiet_prefix((frame + 1) % 65536);
     foreach (map.records[index]) begin
       model_rec_t record = map.records[index];
@@ -659,8 +707,8 @@ task automatic test_overload_fill();
   end
 
   $display(
-      "FIGURE overload_fill: %0.3f%% of the words left by overheads and quiet windows granted, lowest of %0d maps",
-      lowest, measured);
+      "FIGURE overload_fill: %0.3f%% of the words left by overheads and quiet windows granted, lowest of %0d maps, %s",
+      lowest, measured, target_no_room_text(no_room));
   env.check(measured > 0, "no overloaded map was measured");
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
@@ -799,6 +847,7 @@ task automatic test_overload_mixed();
   int assured[int];
   real lowest = 100.0;
   int measured = 0;
+  int no_room = 0;
   int first_frame;
   bit worked = (count == 1024 && env.cfg.num_onu == 256 && env.cfg.frame_words == 38880);
   env.cfg.watchdog_cycles = 60 * longint'(env.cfg.frame_words);
@@ -817,7 +866,7 @@ task automatic test_overload_mixed();
     env.run_frames(14);
 
     // One fresh round near the example's steady quantum
-    target_measure_fill("overload_mixed worked case", 8, 1, lowest, measured);
+    target_measure_fill("overload_mixed worked case", 8, 1, lowest, measured, no_room);
   end else begin
     for (int alloc_id = 0; alloc_id < count; alloc_id++) env.traffic(alloc_id, TrafficBacklog, 0);
   end
@@ -832,11 +881,11 @@ task automatic test_overload_mixed();
   env.quiet_port(9, 12);
   env.quiet_port(12, env.cfg.frame_words / 3);
   env.wait_quiet_port();
-  target_measure_fill("overload_mixed", worked ? 16 : 24, 0, lowest, measured);
+  target_measure_fill("overload_mixed", worked ? 16 : 24, 0, lowest, measured, no_room);
 
   $display(
-      "FIGURE overload_mixed: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps",
-      lowest, measured);
+      "FIGURE overload_mixed: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps, %s",
+      lowest, measured, target_no_room_text(no_room));
   env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
@@ -868,6 +917,7 @@ task automatic test_overload_nested();
   int maxima[int];
   real lowest = 100.0;
   int measured = 0;
+  int no_room = 0;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
@@ -887,10 +937,11 @@ task automatic test_overload_nested();
   env.commit();
   env.run_frames(6);
 
-  target_measure_fill("overload_nested", 15, 0, lowest, measured);
+  target_measure_fill("overload_nested", 15, 0, lowest, measured, no_room);
   $display(
-      "FIGURE overload_nested: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps, rounds %0d, largest round quantum %0d",
-      lowest, measured, env.model.rounds_run(), env.model.largest_quantum());
+      "FIGURE overload_nested: %0.3f%% of the words left by overheads, DBRu, PLOAMu and quiet windows granted as data, lowest of %0d maps, rounds %0d, largest round quantum %0d, %s",
+      lowest, measured, env.model.rounds_run(), env.model.largest_quantum(), target_no_room_text(
+      no_room));
   env.check(measured >= 15, $sformatf("only %0d overloaded maps were measured", measured));
   env.check(lowest >= TargetFillPercent, $sformatf(
             "overload fill %0.3f%%, target %0.1f%%", lowest, TargetFillPercent));
