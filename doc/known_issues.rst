@@ -44,14 +44,16 @@ without failing.
    * - ``make coverage`` takes about 7.5 minutes on 8 cores
      - Most of it is compiling the testbench, whose test sequences become very large functions.
        The run is in CI, whose whole run took 16.5 minutes.
-   * - Overload fill at small size with quiet windows: ``overload_fill`` at 4,000-word frames
-       fails its check of the first overloaded maps with 0.000%
-     - Its quiet window of 20,000 words covers whole frames at this size, and the testbench counts
-       a map that leaves no room for data as overloaded and filled 0%. The maps with room fill
-       100.000%. A cut can also leave up to a minimum grant and one burst's extras unused, which
-       is more than 1% of a small frame's room, and the specification states the fill bound only
-       where that sum is below 1% of the room. The full-size figure is the target's. The line is
-       ``known:``.
+   * - Overload fill at small size with quiet windows is checked where the specification states
+       no bound
+     - At 4,000-word frames a minimum grant plus one burst's extras is more than 1% of a frame's
+       room for data, and the specification states the fill bound only where that sum is below 1%
+       of the room. ``overload_fill`` still checks 99% at this size and passes, with 100.000% in
+       the lowest of 10 maps and in the first maps after 4 changes (``make test VARIANT=sr_small
+       TEST=overload_fill``), but a cut could miss it there without breaking the specification.
+       Its quiet window of 20,000 words covers five whole frames. Those maps have no room for data,
+       so the testbench counts them and leaves them out of the fill figures. The full-size figure
+       is the target's.
    * - A round abandoned by an early strobe or cut by a deadline stays unfinished, and its
        quantum cannot be read back over APB
      - The next pass finishes it at the saved quantum. The testbench reads RESUME's unfinished
