@@ -4,7 +4,8 @@
 // after. At every strobe the entry whose frame starts moves on by one frame, or is freed when that
 // was its last one, and the prefix of the next map is taken as the largest part over the entries.
 // Both parts an entry can contribute are kept precomputed so the prefix is one compare and a
-// maximum away from the table.
+// maximum away from the table. A newly accepted window waits one cycle in a register of its own,
+// laid over its entry, so the request check does not reach the table's write enables.
 
 module olv_pk_quiet
   import olv_pkg::*;
@@ -57,6 +58,7 @@ module olv_pk_quiet
 
   window_t [Depth-1:0] table_q;
   window_t [Depth-1:0] table_d;
+  window_t [Depth-1:0] windows;
 
   // Words a window covers in its current frame and in the one after
   function automatic logic [WordW-1:0] first_part(input logic [RemW-1:0] words);
@@ -68,6 +70,16 @@ module olv_pk_quiet
       return '0;
     end
     return (words > TwoFrames) ? WordW'(FrameWords) : WordW'(words - FrameWords);
+  endfunction
+
+  function automatic window_t new_window(input logic [FrameW-1:0] now, input quiet_req_t req);
+    window_t window;
+    window.valid = 1'b1;
+    window.target = now + FrameW'(req.offset);
+    window.rest = req.words;
+    window.part = first_part(RemW'(req.words));
+    window.part_next = second_part(RemW'(req.words));
+    return window;
   endfunction
 
   function automatic logic [Depth-1:0] lowest_one(input logic [Depth-1:0] vec);
@@ -92,6 +104,24 @@ module olv_pk_quiet
     return QuietAccepted;
   endfunction
 
+  // Windows accepted last cycle over the stored table
+  logic    [Depth-1:0] port_new_slot_q;
+  window_t             port_new_q;
+  logic    [Depth-1:0] apb_new_slot_q;
+  window_t             apb_new_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      windows[index] = table_q[index];
+      if (port_new_slot_q[index]) begin
+        windows[index] = port_new_q;
+      end
+      if (apb_new_slot_q[index]) begin
+        windows[index] = apb_new_q;
+      end
+    end
+  end
+
   // Aging at the strobe
   logic [Depth-1:0] starts;
   logic [Depth-1:0] frees;
@@ -101,10 +131,10 @@ module olv_pk_quiet
     logic [FrameW-1:0] behind;
 
     // Targets are at most 16 frames ahead, so the sign of the distance tells reached from ahead
-    assign behind = frame - table_q[index].target;
-    assign starts[index] = strobe && table_q[index].valid && !behind[FrameW-1];
-    assign frees[index] = starts[index] && (RemW'(table_q[index].rest) <= FrameWords);
-    assign free[index] = !table_q[index].valid || frees[index];
+    assign behind = frame - windows[index].target;
+    assign starts[index] = strobe && windows[index].valid && !behind[FrameW-1];
+    assign frees[index] = starts[index] && (RemW'(windows[index].rest) <= FrameWords);
+    assign free[index] = !windows[index].valid || frees[index];
   end
 
   // Requests are answered in the cycle after they arrive. The frame number and the strobe reach
@@ -148,37 +178,37 @@ module olv_pk_quiet
   assign apb_status = check(apb_req, free & ~port_slot);
   assign apb_slot = (apb_held && apb_status == QuietAccepted) ? lowest_one(free & ~port_slot) : '0;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_new_slot_q <= '0;
+      port_new_q      <= '0;
+      apb_new_slot_q  <= '0;
+      apb_new_q       <= '0;
+    end else begin
+      port_new_slot_q <= port_slot;
+      apb_new_slot_q  <= apb_slot;
+      if (port_slot != '0) begin
+        port_new_q <= new_window(frame, port_req);
+      end
+      if (apb_slot != '0) begin
+        apb_new_q <= new_window(frame, apb_req);
+      end
+    end
+  end
+
   // Next table
   always_comb begin
     for (int unsigned index = 0; index < Depth; index++) begin
       logic [RemW-1:0] rest_after;
-      rest_after = RemW'(table_q[index].rest) - FrameWords;
-      table_d[index] = table_q[index];
+      rest_after = RemW'(windows[index].rest) - FrameWords;
+      table_d[index] = windows[index];
       if (frees[index]) begin
         table_d[index].valid = 1'b0;
       end else if (starts[index]) begin
-        table_d[index].target = table_q[index].target + FrameW'(1);
+        table_d[index].target = windows[index].target + FrameW'(1);
         table_d[index].rest = WordW'(rest_after);
-        table_d[index].part = table_q[index].part_next;
+        table_d[index].part = windows[index].part_next;
         table_d[index].part_next = second_part(rest_after);
-      end
-      if (port_slot[index]) begin
-        table_d[index] = '{
-            valid: 1'b1,
-            target: frame + FrameW'(port_req.offset),
-            rest: port_req.words,
-            part: first_part(RemW'(port_req.words)),
-            part_next: second_part(RemW'(port_req.words))
-        };
-      end
-      if (apb_slot[index]) begin
-        table_d[index] = '{
-            valid: 1'b1,
-            target: frame + FrameW'(apb_req.offset),
-            rest: apb_req.words,
-            part: first_part(RemW'(apb_req.words)),
-            part_next: second_part(RemW'(apb_req.words))
-        };
       end
     end
   end
@@ -203,9 +233,9 @@ module olv_pk_quiet
   assign map_frame = frame + FrameW'(1);
 
   for (genvar index = 0; index < Depth; index++) begin : g_cover
-    assign covered_d[index] = !table_q[index].valid ? '0 :
-        (table_q[index].target == map_frame) ? table_q[index].part :
-        (table_q[index].target == frame) ? table_q[index].part_next : '0;
+    assign covered_d[index] = !windows[index].valid ? '0 :
+        (windows[index].target == map_frame) ? windows[index].part :
+        (windows[index].target == frame) ? windows[index].part_next : '0;
   end
 
   always_comb begin
@@ -280,11 +310,16 @@ module olv_pk_quiet
   for (genvar index = 0; index < Depth; index++) begin : g_check
     olv_pk_quiet_parts_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        table_q[index].valid |-> table_q[index].part == first_part(
-        RemW'(table_q[index].rest)
-    ) && table_q[index].part_next == second_part(
-        RemW'(table_q[index].rest)
+        windows[index].valid |-> windows[index].part == first_part(
+        RemW'(windows[index].rest)
+    ) && windows[index].part_next == second_part(
+        RemW'(windows[index].rest)
     ));
+
+    // A new window only lands on an entry that aging left empty, so laying it over loses nothing
+    olv_pk_quiet_new_on_empty_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (port_new_slot_q[index] || apb_new_slot_q[index]) |-> !table_q[index].valid);
   end
 `endif
 
