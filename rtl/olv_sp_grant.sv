@@ -80,9 +80,9 @@ module olv_sp_grant
   end
   assign whole_left = (left < whole_cap) ? left : whole_cap;
 
-  // A slot stopped at its maximum with demand left gathers its quantum up to the same bound
-  assign kept = !offer.stop_at_max ? deficit :
-      ((offer.allowance < offer.deficit_start) ? offer.allowance : offer.deficit_start);
+  // A slot stopped at its maximum with demand left gathers its quantum up to the same bound. Such
+  // a slot has no candidate, so its left is the whole allowance.
+  assign kept = offer.stop_at_max ? whole_left : deficit;
 
   always_comb begin
     grant = '0;
