@@ -313,7 +313,6 @@ package olv_pkg;
     logic [WordW-1:0]    rem_least;
     logic [WordW-1:0]    need;
     logic                stop_at_max;
-    logic [DeficitW-1:0] deficit_start;
     logic [WordW-1:0]    probe_words;
   } sp_offer_t;
 

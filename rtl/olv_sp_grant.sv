@@ -29,6 +29,7 @@ module olv_sp_grant
     input  room_t                    room_q,
     input  logic                     fits_q,
     input  logic      [DeficitW-1:0] deficit,
+    input  logic      [DeficitW-1:0] deficit_start,
     output sp_grant_t                grant,
 
     // The charge step takes the grant, for the checks only
@@ -73,7 +74,7 @@ module olv_sp_grant
   // up to one more such grant.
   always_comb begin
     if (offer.stop_at_max) begin
-      whole_cap = offer.deficit_start;
+      whole_cap = deficit_start;
     end else begin
       whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
     end
@@ -180,7 +181,7 @@ module olv_sp_grant
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
         grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
-        && (offer.stop_at_max ? (grant.deficit == offer.deficit_start
+        && (offer.stop_at_max ? (grant.deficit == deficit_start
               || grant.deficit == offer.allowance - {grant.data, FracShift'(0)})
             : grant.data >= offer.need ? grant.deficit == '0
             : grant.deficit <= {grant.data, FracShift'(0)}));
@@ -190,8 +191,8 @@ module olv_sp_grant
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? grant.deficit <= offer.deficit_start && grant.deficit <= offer.allowance
-          && (grant.deficit == offer.deficit_start || grant.deficit == offer.allowance)
+        ? grant.deficit <= deficit_start && grant.deficit <= offer.allowance
+          && (grant.deficit == deficit_start || grant.deficit == offer.allowance)
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :

@@ -66,7 +66,6 @@ module olv_sp_stage
     offer.keep = keep;
     if (drr || keep) begin
       offer.allowance = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
-      offer.deficit_start = state.deficit_start;
     end
     if (drr) begin
       offer.rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
@@ -96,8 +95,7 @@ module olv_sp_stage
   // A whole grant that stops the slot at its maximum leaves demand behind
   olv_sp_stage_stop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.stop_at_max |-> (offer.eligible || offer.keep) && rem_demand > rem_max
-        && offer.deficit_start == state.deficit_start);
+    known && offer.stop_at_max |-> (offer.eligible || offer.keep) && rem_demand > rem_max);
 
   olv_sp_stage_probe_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -384,17 +384,18 @@ module olv_sweep_charge
   olv_sp_grant #(
       .Config(Config)
   ) u_grant (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .offer  (surplus_q),
-      .room   (charge_d.room),
-      .fit    (surplus_fit),
-      .fit_q  (charge_q.fit),
-      .room_q (charge_q.room),
-      .fits_q (charge_q.fits),
-      .deficit(offer_q.state.deficit),
-      .grant  (surplus_grant),
-      .fire   (fire)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .offer        (surplus_q),
+      .room         (charge_d.room),
+      .fit          (surplus_fit),
+      .fit_q        (charge_q.fit),
+      .room_q       (charge_q.room),
+      .fits_q       (charge_q.fits),
+      .deficit      (offer_q.state.deficit),
+      .deficit_start(offer_q.state.deficit_start),
+      .grant        (surplus_grant),
+      .fire         (fire)
   );
 
   assign charge_want = (mode == SweepSurplus) ? surplus_fit.want : offer_q.words;
