@@ -287,6 +287,27 @@ module olv_cfg_ploam
   olv_cfg_ploam_charged_seen_a :
   assert property (@(posedge clk) disable iff (!rst_n) fixed_end |-> charged_unseen == '0);
 
+  // A strobe that abandons the fixed sweep leaves its reads out, and they return in the held
+  // phase or in the drain. None may reach the flags of the next pass, so every read the table
+  // counts was requested after the running fixed sweep began.
+  localparam int unsigned ScanAgeW = $clog2(ReadLatency + 1);
+
+  logic [ScanAgeW-1:0] scan_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_age <= '0;
+    end else if (!scan || strobe) begin
+      scan_age <= '0;
+    end else if (scan_age != ScanAgeW'(ReadLatency)) begin
+      scan_age <= scan_age + ScanAgeW'(1);
+    end
+  end
+
+  olv_cfg_ploam_abandon_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan && tc_rvalid && !strobe |-> scan_age == ScanAgeW'(ReadLatency));
+
   // The strobe and the end of a fixed sweep never share a cycle
   olv_cfg_ploam_end_strobe_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(fixed_end && strobe));
