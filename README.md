@@ -119,11 +119,11 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
 | The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | missed (known issues), none of 3 maps ends before the strobe; with the strobe moved 8,000 cycles later the map ends in cycle 39,102 (sr) and 40,909 (co) | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 27,454, co 28,863 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +246.2 ps, co +67.3 ps | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 35,119 of 35,119 and 0, co 40,633 of 40,633 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +856.7 and +51.6 ps, co +925.6 and +56.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,444.8 and +7.6 ps, co +1,449.0 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 28,670, co 29,961 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +290.5 ps, co +100.7 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 38,246 of 38,246 and 0, co 41,609 of 41,609 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +894.2 and +63.7 ps, co +758.6 and +56.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,433.3 and +9.4 ps, co +1,371.2 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
@@ -140,10 +140,11 @@ it. A fairness figure compares each T-CONT's surplus over the maps with the sum 
 fair shares of their room, in quanta of the larger of its weight times the largest round quantum
 and the minimum grant.
 
-The layout figures are for the whole block
-at 50% core utilisation (sr 231.5 um square with 33 SRAM macros, co 277.2 um square with 49), after
-detailed route, with the macros' single timing view at both corners. The cell counts after layout
-(sr 32,411, co 37,252) include the buffers added by timing and hold repair.
+The layout figures are for the whole block at 50% core utilisation (sr 238.4 um square with 33
+SRAM macros, co 282.9 um square with 49), after detailed route, with the macros' single timing view
+at both corners. The cell counts after layout (sr 35,430, co 38,119) include the buffers added by
+timing and hold repair. The co build's count after synthesis lies 39 cells under the limit, and
+synthesis moves it by a few hundred cells with small changes elsewhere in the RTL.
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
