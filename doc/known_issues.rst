@@ -127,11 +127,12 @@ without failing.
        passed-over slots with seed 3 (``sweep_steady 3``)
      - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
        stays as ``known:`` and seed 4, which reaches the scenario, runs beside it.
-   * - Setup slack of co before placement is +67.3 ps, and its worst path (through the demand
-       update into the sweep's join store) moves by up to about 190 ps with changes elsewhere
-     - A split of the sweep's write-back stage into its own module proved equal to the RTL but
-       gave -123.7 ps on that path in ``make synth`` and was withdrawn. The path is not in the
-       surplus logic.
+   * - Setup slack before placement is +290.5 ps for sr and +100.7 ps for co, and the co build
+       has 29,961 standard cells against the limit of 30,000 (``make synth``). Both figures move
+       by a few hundred picoseconds or cells with small changes elsewhere in the RTL
+     - Synthesis restructures the whole flattened netlist, so two changes that each meet both
+       targets can miss one together. Further cells could come from the two-entry join queue and
+       the sweep's offer and write-back registers, the largest register groups.
    * - The third entry of the sweep's counted-flag history is reached by no test
      - The entry count follows from the pipeline bound. With two entries no test fails, with one
        the flag assertion and the sweep unit test catch the wrong E.
