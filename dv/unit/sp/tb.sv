@@ -1330,6 +1330,8 @@ module tb;
     real share;
     real deviation;
     real one_quantum;
+    real allowed;
+    real held_bound;
     real fill;
     int unsigned cut_excused;
     int unsigned worst_slot;
@@ -1407,8 +1409,17 @@ module tb;
         if (deviation < 0.0) deviation = -deviation;
         one_quantum = real'(tc_weight[slot]) * real'(largest_quantum) / 256.0;
         if (one_quantum < real'(min_grant)) one_quantum = real'(min_grant);
-        if (deviation / one_quantum > worst_quanta) begin
-          worst_quanta = deviation / one_quantum;
+
+        // A share below G a frame is taken in records of G or more every few frames, so at the
+        // ends of the run it may be off by G plus one weighted round quantum, less a word
+        allowed = one_quantum;
+        if (share < real'(min_grant) * real'(FairFrames)) begin
+          held_bound = real'(min_grant) + real'(tc_weight[slot]) * real'(largest_quantum) / 256.0
+              - 1.0;
+          if (held_bound > allowed) allowed = held_bound;
+        end
+        if (deviation / allowed > worst_quanta) begin
+          worst_quanta = deviation / allowed;
           worst_words  = deviation;
           worst_slot   = slot;
           worst_start  = start;
@@ -1416,9 +1427,10 @@ module tb;
         end
       end
     end
-    $display("fairness %s: worst %0.2f quanta, slot %0d weight %0d maximum %0d, frames %0d to %0d",
-             label, worst_quanta, worst_slot, tc_weight[worst_slot], tc_max[worst_slot],
-             worst_start, worst_start + FairFrames - 1);
+    $display(
+        "fairness %s: worst %0.2f of the bound, slot %0d weight %0d maximum %0d, frames %0d to %0d",
+        label, worst_quanta, worst_slot, tc_weight[worst_slot], tc_max[worst_slot], worst_start,
+        worst_start + FairFrames - 1);
     $display("fairness %s:   %0.1f words off a share of %0.1f; worst fill %0.2f%%, %0d %s", label,
              worst_words, worst_share, 100.0 * worst_fill, cut_excused,
              "maps left less than G and the extras of a slot passed by for want of room");
@@ -1434,8 +1446,8 @@ module tb;
       checks += 2;
       if (worst > 1.0) begin
         errors++;
-        $error("fairness %s: a T-CONT is %0.2f quanta from its weighted share", labels[index],
-               worst);
+        $error("fairness %s: a T-CONT is %0.2f times its bound from its weighted share",
+               labels[index], worst);
       end
       if (fill < 0.99) begin
         errors++;
