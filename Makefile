@@ -98,7 +98,7 @@ header-check:
 
 # The receiver's runs have folders of their own, so both blocks can run side by side. Its
 # testbenches build at -O1, which takes seconds where the default took minutes.
-COVERAGE_dba  := --build $(BUILD)/coverage
+COVERAGE_dba  := --build $(BUILD)/coverage --cover-all
 COVERAGE_usrx := --build $(BUILD)/coverage_usrx --sources rtl/usrx/olv_usrx.f \
   --exclusions dv/usrx/coverage/exclusions --opt -O1 --cover-all --plan doc/usrx/test_plan.rst
 FORMAL_dba    := --build $(BUILD)/formal
