@@ -289,6 +289,500 @@ task automatic test_ploam_open_window();
   env.check_counters();
 endtask
 
+// PLOAMu requests across a pass that an early strobe abandons about the end of its fixed sweep
+
+// Kinds of T-CONT. All but Never can open a burst.
+typedef enum int {
+  KindFixed,
+  KindReport,
+  KindMonitor,
+  KindHinted,
+  KindNever
+} defects_kind_e;
+
+// Roles of the ONUs. The first five have a request pending for pass n+1, and for the abandoned
+// pass n too unless it is written after the strobe of pass n. Kept, Inactive and Disabled ONUs can
+// open a burst in pass n, and the commit that goes live in pass n+1 leaves Kept ones able and
+// makes the other two unable. Revived ONUs can open one from pass n+1 on, Idle ones in neither
+// pass. Fillers fill the table once pass n+1 has judged it.
+typedef enum int {
+  RoleKept,
+  RoleInactive,
+  RoleDisabled,
+  RoleRevived,
+  RoleIdle,
+  RoleFiller,
+  RoleBackground
+} defects_role_e;
+
+class defects_abandon_onu;
+  int onu;
+  int profile;
+  defects_role_e role;
+  bit asleep;
+  bit written_late;
+  int alloc_ids[$];
+  defects_kind_e kinds[$];
+  int words[$];
+  bit deleted[$];
+
+  function bit requested();
+    return role <= RoleIdle;
+  endfunction
+
+  // A fixed rate on an active ONU, so a burst in every map
+  function bit opens_always();
+    if (asleep) return 0;
+    foreach (kinds[index]) if (kinds[index] == KindFixed) return 1;
+    return 0;
+  endfunction
+endclass
+
+function automatic defects_kind_e defects_able_kind();
+  return defects_kind_e'($urandom_range(env.cfg.co ? 3 : 2, 0));
+endfunction
+
+// A free slot. A late one is taken among the last four slots or the last eighth of the table,
+// which the fixed sweep visits just before it ends, while there is one free.
+function automatic int defects_abandon_slot(ref bit used[], input bit late);
+  int slot;
+  int tries = 0;
+  int low;
+  low  = $urandom_range(1, 0) ? env.cfg.num_tcont - 4 : env.cfg.num_tcont * 7 / 8;
+  slot = $urandom_range(env.cfg.num_tcont - 1, late ? low : 0);
+  while (used[slot]) begin
+    tries++;
+    slot = $urandom_range(env.cfg.num_tcont - 1, (late && tries < 32) ? low : 0);
+  end
+  used[slot] = 1;
+  return slot + env.cfg.num_tcont * $urandom_range(3, 0);
+endfunction
+
+function automatic defects_abandon_onu defects_abandon_unit(int onu, defects_role_e role,
+                                                            ref bit used[]);
+  defects_abandon_onu unit;
+  int tconts;
+  int most;
+  unit = new();
+  unit.onu = onu;
+  unit.role = role;
+  unit.profile = $urandom_range(env.cfg.num_profile - 1, 0);
+  unit.written_late = role <= RoleIdle && $urandom_range(3, 0) == 0;
+  most = env.cfg.num_tcont > 64 ? 3 : 2;
+  case (role)
+    RoleRevived: begin
+      unit.asleep = $urandom_range(1, 0);
+      tconts = 1;
+    end
+    RoleIdle: begin
+      unit.asleep = $urandom_range(2, 0) == 0;
+      tconts = $urandom_range(1, 0);
+    end
+    RoleFiller: tconts = $urandom_range(2, 1);
+    RoleBackground: tconts = $urandom_range(most + 1, 1);
+    default: tconts = $urandom_range(most, 1);
+  endcase
+  for (int index = 0; index < tconts; index++) begin
+    defects_kind_e kind;
+    bit late;
+    late = role <= RoleIdle && $urandom_range(3, 0) != 0;
+    case (role)
+      RoleKept, RoleFiller: kind = index == 0 ? KindFixed : defects_able_kind();
+      RoleInactive: kind = (index == 0 && $urandom_range(1, 0)) ? KindFixed : defects_able_kind();
+      RoleDisabled: kind = defects_able_kind();
+      RoleRevived, RoleIdle: kind = unit.asleep ? KindFixed : KindNever;
+      default: kind = $urandom_range(1, 0) ? KindFixed : KindReport;
+    endcase
+    unit.alloc_ids.push_back(defects_abandon_slot(used, late));
+    unit.kinds.push_back(kind);
+    unit.words.push_back($urandom_range(8, 1));
+    unit.deleted.push_back(role == RoleDisabled && $urandom_range(1, 0));
+  end
+  return unit;
+endfunction
+
+// At least one ONU keeps its request and one loses it. Small builds give every ONU a role, full
+// size ones 16 to 200 background ONUs.
+function automatic void defects_abandon_plan(ref defects_abandon_onu plan[$]);
+  int order[$];
+  int depth;
+  int revived;
+  int idle;
+  int able;
+  int background;
+  bit used[];
+  used = new[env.cfg.num_tcont];
+  depth = env.cfg.ploam_depth;
+  revived = $urandom_range(1, 0);
+  idle = $urandom_range(1, 0);
+  able = $urandom_range(depth - revived - idle, 2);
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) order.push_back(onu);
+  order.shuffle();
+  background = env.cfg.num_onu - able - revived - idle - depth;
+  if (env.cfg.num_onu > 64 && background > 16) background = $urandom_range(200, 16);
+  plan.delete();
+  for (int index = 0; index < able; index++) begin
+    defects_role_e role;
+    if (index == 0) role = RoleKept;
+    else if (index == 1) role = $urandom_range(1, 0) ? RoleInactive : RoleDisabled;
+    else role = defects_role_e'($urandom_range(2, 0));
+    plan.push_back(defects_abandon_unit(order.pop_front(), role, used));
+  end
+  repeat (revived) plan.push_back(defects_abandon_unit(order.pop_front(), RoleRevived, used));
+  repeat (idle) plan.push_back(defects_abandon_unit(order.pop_front(), RoleIdle, used));
+  repeat (depth) plan.push_back(defects_abandon_unit(order.pop_front(), RoleFiller, used));
+  repeat (background) begin
+    plan.push_back(defects_abandon_unit(order.pop_front(), RoleBackground, used));
+  end
+endfunction
+
+task automatic defects_abandon_tcont(defects_abandon_onu unit, int index);
+  int alloc_id;
+  int words;
+  alloc_id = unit.alloc_ids[index];
+  words = unit.words[index];
+  case (unit.kinds[index])
+    KindFixed: env.tcont_set(alloc_id, unit.onu, SourceFixed, words << 8, 0, words, 0);
+    KindReport: env.tcont_set(alloc_id, unit.onu, SourceReport, 0, 0, 8 * words, 0);
+    KindMonitor: env.tcont_set(alloc_id, unit.onu, SourceMonitor, 0, 0, 8 * words, 0);
+    KindHinted: begin
+      env.tcont_set(alloc_id, unit.onu, SourceFixed, 0, words[0] << 8, 16, words[0] ? 0 : 2, 1);
+    end
+    default: env.tcont_set(alloc_id, unit.onu, SourceFixed, 0, 0, 0, 0);
+  endcase
+endtask
+
+task automatic defects_abandon_provision(defects_abandon_onu plan[$], ref int onu_of[int],
+                                         ref int profile_of[int]);
+  for (int profile = 0; profile < env.cfg.num_profile; profile++) begin
+    env.profile_set(profile, $urandom_range(24, 4));
+  end
+  foreach (plan[position]) begin
+    defects_abandon_onu unit;
+    unit = plan[position];
+    env.onu_set(unit.onu, unit.profile, !unit.asleep);
+    profile_of[unit.onu] = unit.profile;
+    foreach (unit.alloc_ids[index]) begin
+      defects_abandon_tcont(unit, index);
+      onu_of[unit.alloc_ids[index]] = unit.onu;
+    end
+  end
+  env.commit();
+endtask
+
+// Shadow changes for the commit that goes live in pass n+1
+task automatic defects_abandon_stage(defects_abandon_onu unit);
+  case (unit.role)
+    RoleInactive: begin
+      env.onu_set(unit.onu, unit.profile, 0);
+      unit.asleep = 1;
+    end
+    RoleDisabled: begin
+      foreach (unit.alloc_ids[index]) begin
+        unit.kinds[index] = KindNever;
+        if (unit.deleted[index]) env.tcont_del(unit.alloc_ids[index]);
+        else defects_abandon_tcont(unit, index);
+      end
+    end
+    RoleRevived: begin
+      if (unit.asleep) begin
+        env.onu_set(unit.onu, unit.profile, 1);
+        unit.asleep = 0;
+      end else begin
+        unit.kinds[0] = KindFixed;
+        defects_abandon_tcont(unit, 0);
+      end
+    end
+    default: ;
+  endcase
+endtask
+
+// Inactive and Disabled ONUs can open a burst again, with no new request
+task automatic defects_abandon_wake(defects_abandon_onu unit);
+  case (unit.role)
+    RoleInactive: begin
+      env.onu_set(unit.onu, unit.profile, 1);
+      unit.asleep = 0;
+    end
+    RoleDisabled: begin
+      foreach (unit.alloc_ids[index]) begin
+        unit.kinds[index]   = KindFixed;
+        unit.deleted[index] = 0;
+        defects_abandon_tcont(unit, index);
+      end
+    end
+    default: ;
+  endcase
+endtask
+
+function automatic void defects_abandon_show(defects_abandon_onu plan[$]);
+  foreach (plan[position]) begin
+    defects_abandon_onu unit;
+    string text = "";
+    unit = plan[position];
+    if (unit.role == RoleBackground) continue;
+    foreach (unit.alloc_ids[index]) begin
+      string tcont;
+      tcont = $sformatf(
+          " %0d (slot %0d, %s%s)",
+          unit.alloc_ids[index],
+          unit.alloc_ids[index] % env.cfg.num_tcont,
+          unit.kinds[index].name(),
+          unit.deleted[index] ? ", deleted" : ""
+      );
+      text = {text, tcont};
+    end
+    $display("ONU %0d %s%s%s:%s", unit.onu, unit.role.name(), unit.asleep ? " inactive" : "",
+             unit.written_late ? " requested late" : "", text == "" ? " no T-CONT" : text);
+  end
+endfunction
+
+// Cycle in which the fixed sweep of the pass that started at `strobe` ends, when no strobe cuts
+// it. In these builds that is 2N + 10 with no record to store (a pass under a deadline below that
+// sends no fallback map), and the sweep waits one to two cycles for each status record that the
+// upstream framer sends meanwhile (found from where a cut begins to let the pass withdraw a
+// request).
+function automatic int defects_abandon_sweep_end(longint strobe);
+  int sweep_end;
+  sweep_end = 2 * env.cfg.num_tcont + 10;
+  repeat (4) begin
+    int records;
+    records = env.upstream.ready.size();
+    foreach (env.upstream.due[cycle]) begin
+      if (cycle <= strobe + sweep_end) records += env.upstream.due[cycle].size();
+    end
+    sweep_end = 2 * env.cfg.num_tcont + 10 + records * 3 / 2;
+  end
+  return sweep_end;
+endfunction
+
+// Cycle of the strobe that cuts the pass, from its fixed sweep's end. A third of the cuts fall
+// within about 30 cycles of that end, a third within 80, and the rest from 300 cycles before it
+// to 150 after.
+function automatic int defects_abandon_offset();
+  int offset;
+  int band;
+  if ($value$plusargs("offset=%d", offset)) return offset;
+  band = $urandom_range(2, 0);
+  case (band)
+    0: return $urandom_range(56, 0) - 32;
+    1: return $urandom_range(160, 0) - 80;
+    default: return $urandom_range(450, 0) - 300;
+  endcase
+endfunction
+
+// PLOAMu flag of an ONU's burst as the role and the answers so far require
+task automatic defects_abandon_expect(olv_map_result map, int onu_of[int], defects_abandon_onu unit,
+                                      int expected, string label);
+  int seen;
+  seen = review_ploam(map, onu_of, unit.onu);
+  env.check(seen == expected, $sformatf(
+            "%s: map %0d: ONU %0d (%s) has PLOAMu %0d, expected %0d (-1 is no burst)",
+            label,
+            (map.frame + 1) % 65536,
+            unit.onu,
+            unit.role.name(),
+            seen,
+            expected
+            ));
+endtask
+
+// Requests pending for pass n or written just after its strobe, and a strobe that abandons pass n
+// about the end of its fixed sweep. The commit that pass n+1 makes live leaves some ONUs able to
+// open a burst and makes others unable.
+// After the map_done of pass n+1 the table holds only the requests of ONUs that can open a burst,
+// which a fill with requests of other ONUs shows, and the withdrawn requests never come back.
+// The block is reset for each iteration, so that the maps up to the abandoned pass are compared
+// with the model. Later maps are held to the invariants and to the checks here.
+task automatic test_ploam_abandon();
+  int iterations;
+  int before_end = 0;
+  int after_end = 0;
+  int revived_served = 0;
+  int revived_removed = 0;
+  string label = "ploam_abandon";
+  if (!$value$plusargs("iterations=%d", iterations)) begin
+    iterations = env.cfg.num_tcont > 64 ? 16 : 40;
+  end
+  env.cfg.strict_map_done = 0;
+  env.cfg.watchdog_cycles = (16 * longint'(iterations) + 20) * env.cfg.frame_words;
+  env.start();
+
+  for (int iteration = 0; iteration < iterations; iteration++) begin
+    defects_abandon_onu plan[$];
+    int onu_of[int];
+    int profile_of[int];
+    int frame;
+    int cut;
+    int sweep_end;
+    int offset;
+    int kept = 0;
+    int withdrawn = 0;
+    int late = 0;
+    int present;
+    int taken = 0;
+    int revived = -1;
+    longint strobe;
+    olv_map_result judged;
+    olv_map_result woken;
+    olv_map_result settled;
+    if (iteration > 0) env.reset_dut(4);
+    defects_abandon_plan(plan);
+    if (env.verbose) defects_abandon_show(plan);
+    defects_abandon_provision(plan, onu_of, profile_of);
+    env.run_frames(3);
+
+    // Frame n-1: the requests and the staged changes
+    env.wait_map_done();
+    frame = env.current_frame();
+    foreach (plan[position]) begin
+      if (plan[position].requested() && !plan[position].written_late) begin
+        defects_ploam_expect(plan[position].onu, 0, label);
+      end
+    end
+    foreach (plan[position]) defects_abandon_stage(plan[position]);
+    env.check(env.current_frame() == frame, $sformatf(
+              "%s: the requests spilled into frame %0d", label, env.current_frame()));
+
+    // Frame n: the COMMIT and the late requests just after the strobe, then the strobe that
+    // abandons pass n
+    strobe = env.downstream.next_strobe;
+    while (env.now < strobe) @(negedge env.vif.clk);
+    sweep_end = defects_abandon_sweep_end(strobe);
+    offset = defects_abandon_offset();
+    cut = sweep_end + offset < 40 ? 40 : sweep_end + offset;
+    env.force_strobe(cut);
+    env.commit();
+    foreach (plan[position]) begin
+      if (!plan[position].written_late) continue;
+      defects_ploam_expect(plan[position].onu, 0, label);
+      late++;
+    end
+    env.check(env.now < strobe + cut - 1 && env.current_frame() == (frame + 1) % 65536, $sformatf(
+              "%s: the COMMIT and the requests ended in cycle %0d, the strobe comes in cycle %0d",
+              label,
+              env.now - strobe,
+              cut
+              ));
+    env.run_frames(1);
+    env.check(env.maps[$].frame == (frame + 1) % 65536 && env.maps[$].status == 0, $sformatf(
+              "%s: the map of frame %0d ended with status %0d before the strobe in cycle %0d",
+              label,
+              env.maps[$].frame,
+              env.maps[$].status,
+              cut
+              ));
+
+    // Pass n+1 judges the requests
+    env.wait_map_done();
+    judged = env.open_map;
+    if (!review_normal(judged, label)) break;
+    review_check_layout(judged, onu_of, profile_of);
+    foreach (plan[position]) begin
+      defects_abandon_onu unit;
+      unit = plan[position];
+      case (unit.role)
+        RoleKept: begin
+          defects_abandon_expect(judged, onu_of, unit, 1, label);
+          kept++;
+        end
+        RoleInactive, RoleDisabled: begin
+          defects_abandon_expect(judged, onu_of, unit, -1, label);
+          withdrawn++;
+        end
+        RoleIdle:   defects_abandon_expect(judged, onu_of, unit, -1, label);
+        RoleFiller: defects_abandon_expect(judged, onu_of, unit, 0, label);
+
+        // Whether pass n withdrew a request pending for it is left open when its fixed sweep
+        // had ended
+        RoleRevived: begin
+          revived = review_ploam(judged, onu_of, unit.onu);
+          env.check(revived >= 0 && (revived == 1 || !unit.written_late), $sformatf(
+                    "%s: map %0d: revived ONU %0d has PLOAMu %0d (-1 is no burst)",
+                    label,
+                    (judged.frame + 1) % 65536,
+                    unit.onu,
+                    revived
+                    ));
+          if (revived == 1 && !unit.written_late) revived_served++;
+          if (revived == 0) revived_removed++;
+        end
+        default: begin
+          env.check(review_ploam(judged, onu_of, unit.onu) != 1, $sformatf(
+                    "%s: map %0d has PLOAMu for ONU %0d, which has no request",
+                    label,
+                    (judged.frame + 1) % 65536,
+                    unit.onu
+                    ));
+        end
+      endcase
+    end
+
+    // The fill: the table holds the kept requests and a revived one that was served
+    frame   = env.current_frame();
+    present = kept + (revived == 1 ? 1 : 0);
+    foreach (plan[position]) begin
+      if (plan[position].role != RoleFiller) continue;
+      defects_ploam_expect(plan[position].onu, taken >= env.cfg.ploam_depth - present, label);
+      taken++;
+    end
+    foreach (plan[position]) defects_abandon_wake(plan[position]);
+    env.commit();
+    env.check(env.current_frame() == frame, $sformatf(
+              "%s: the fill spilled into frame %0d", label, env.current_frame()));
+    $display(
+        "%s: iteration %0d, strobe in cycle %0d of pass n (%0d from its fixed sweep's end), %0d kept, %0d withdrawn, %0d requested late, revived %s",
+        label, iteration, cut, cut - sweep_end, kept, withdrawn, late,
+        revived < 0 ? "none" : (revived == 1 ? "served" : "removed"));
+    if (cut < sweep_end) before_end++;
+    else after_end++;
+
+    // Two more maps: only the fillers that were taken carry PLOAMu, in the first of them
+    env.run_frames(1);
+    env.wait_map_done();
+    woken = env.open_map;
+    env.run_frames(1);
+    env.wait_map_done();
+    settled = env.open_map;
+    if (review_normal(woken, label) && review_normal(settled, label)) begin
+      int filler = 0;
+      review_check_layout(woken, onu_of, profile_of);
+      review_check_layout(settled, onu_of, profile_of);
+      foreach (plan[position]) begin
+        defects_abandon_onu unit;
+        unit = plan[position];
+        if (unit.role == RoleFiller) begin
+          defects_abandon_expect(woken, onu_of, unit,
+                                 filler < env.cfg.ploam_depth - present ? 1 : 0, label);
+          defects_abandon_expect(settled, onu_of, unit, 0, label);
+          filler++;
+        end else if (unit.opens_always()) begin
+          defects_abandon_expect(woken, onu_of, unit, 0, label);
+          defects_abandon_expect(settled, onu_of, unit, 0, label);
+        end else begin
+          int first;
+          int second;
+          first  = review_ploam(woken, onu_of, unit.onu);
+          second = review_ploam(settled, onu_of, unit.onu);
+          env.check(first != 1 && second != 1, $sformatf(
+                    "%s: ONU %0d (%s) has PLOAMu in map %0d or %0d with no request",
+                    label,
+                    unit.onu,
+                    unit.role.name(),
+                    (woken.frame + 1) % 65536,
+                    (settled.frame + 1) % 65536
+                    ));
+        end
+      end
+    end
+    env.check_counters();
+  end
+  $display("%s: %0d strobes before the end of the fixed sweep, %0d from it on", label, before_end,
+           after_end);
+  $display("%s: revived requests pending for pass n served in pass n+1 %0d, removed by pass n %0d",
+           label, revived_served, revived_removed);
+endtask
+
 // 400 fixed T-CONTs of 8 words on 100 ONUs (64 on 16 at small size), overhead 10, then a commit
 task automatic defects_pack_provision();
   int tconts;
@@ -631,6 +1125,7 @@ task automatic run_defect_test(string name, output bit matched);
     "ploam_withdraw_timing": test_ploam_withdraw_timing();
     "ploam_can_open": test_ploam_can_open();
     "ploam_open_window": test_ploam_open_window();
+    "ploam_abandon": test_ploam_abandon();
     "reset_pack": test_reset_pack();
     "reset_twice": test_reset_twice();
     default: matched = 0;
