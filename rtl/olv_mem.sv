@@ -303,12 +303,21 @@ module olv_mem
   olv_mem_onu_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) onu_access == (onu_valid != '0));
 
-  // A lane of a slot written by two requesters this close together means two owners
+  // A lane of a slot written by two requesters this close together means two owners. The one
+  // exception is a status lane changing hands at a strobe that cuts the fixed sweep, where the
+  // sweep's last write-back (as late as the abandon cycle, in which the intake wins) may clear a
+  // record just before the intake stores the new frame's record for that slot. The opposite order
+  // would lose the record, so it still fails.
+  localparam logic [TcLanes-1:0] StatLanes = (TcLanes'(1) << LaneStat0) |
+      (TcLanes'(1) << LaneStat1);
+
   for (genvar age = 0; age < Window; age++) begin : g_owner_check
     olv_mem_tc_lane_owner_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(tc_write.valid && tc_history[age].valid && tc_history[age].slot == tc_write.slot &&
-          (tc_history[age].lanes & tc_write.lanes) != '0 && tc_history[age].who != tc_write.who));
+          (tc_history[age].lanes & tc_write.lanes) != '0 && tc_history[age].who != tc_write.who &&
+          !(tc_history[age].who == TcWhoW'(TcReqSweep) && tc_write.who == TcWhoW'(TcReqIntake) &&
+            (tc_history[age].lanes & tc_write.lanes & ~StatLanes) == '0)));
 
     olv_mem_onu_lane_owner_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -721,6 +721,16 @@ module olv_sweep
   assert property (@(posedge clk) disable iff (!rst_n)
       write_waited |-> write_want && tc_req == write_before);
 
+  // A write-back clears only the status lane of the frame before the pass. The exception is a
+  // write that a cut fixed sweep makes in the abandon cycle, after the frame has turned.
+  localparam logic [TcLanes-1:0] StatLanes = (TcLanes'(1) << LaneStat0) |
+      (TcLanes'(1) << LaneStat1);
+
+  olv_sweep_stat_lane_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_fire && !abandon |->
+      (tc_req.lane_we & StatLanes & ~(TcLanes'(1) << (LaneStat0 + 32'(stat_index)))) == '0);
+
   olv_sweep_link_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_waited |-> onu_write_want && onu_req == link_before);
