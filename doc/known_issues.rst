@@ -127,11 +127,6 @@ without failing.
        passed-over slots with seed 3 (``sweep_steady 3``)
      - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
        stays as ``known:`` and seed 4, which reaches the scenario, runs beside it.
-   * - The T-CONT table's lane-owner assertion fails in about one in 200 passes cut by an early
-       strobe near the end of the fixed sweep (``ploam_abandon`` at small size, seed 1)
-     - A status record for a slot just behind the cut sweep, accepted one or two cycles after the
-       strobe, meets a write of the same lane by another requester. Every check at the ports
-       passes in those runs. The line is ``known:``.
    * - Setup slack before placement is +290.5 ps for sr and +100.7 ps for co, and the co build
        has 29,961 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by a few hundred picoseconds or cells with small changes elsewhere in the RTL
