@@ -10,7 +10,8 @@ a rule, the later row holds. The later rows come from a code review of the first
 the tests written for it. The eight after those come from the review of the surplus redesign of
 release 1.1 (the first five) and from the tests that measured it. The next five come from cases run
 at the block's ports after release 1.1, and the last four from a review of the rules that those
-cases brought in, three of which stay open and are listed in the known issues. Tests run with
+cases brought in, three of which stay open and are listed in the known issues. The last row comes
+from a test of passes cut near the end of their fixed sweep. Tests run with
 ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
@@ -360,3 +361,12 @@ The other three were gaps in the specification, which now settles them.
        surplus rounds began, and a whole grant of the remaining maximum keeps the rest of its
        allowance up to the same bound, so nothing is banked while a T-CONT is capped.
      - ``fairness_weight_commit`` (0.00 quanta), ``sweep_steady`` unit test
+   * - A status record accepted one or two cycles after a strobe that cut the fixed sweep, for a
+       slot just behind the sweep, was stored in the status lane that the sweep's last write-back
+       had cleared a cycle or two before, and the T-CONT table's lane-owner assertion failed.
+     - low
+     - No record is lost. The sweep clears the lane of the frame before the pass, which the new
+       frame's records share, and it always writes before the intake because the intake wins the
+       abandon cycle. The assertion now allows that order only, and a sweep assertion checks that
+       a write-back clears no other status lane outside the abandon cycle.
+     - ``ploam_abandon``
