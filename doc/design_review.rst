@@ -286,7 +286,7 @@ The other three were gaps in the specification, which now settles them.
        with a maximum above 0 and an assured rate or weight above 0. The table learns this from the
        fixed sweep's own T-CONT and ONU reads.
      - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_never_granted``, ``ploam_can_open``,
-       ``ploam_withdraw_timing``, ``cfg_basic`` (withdrawal and opener cases)
+       ``ploam_withdraw_timing``, ``ploam_abandon``, ``cfg_basic`` (withdrawal and opener cases)
    * - A reset of the block alone in the pack phase left the records already taken with the
        framer, which does not see that reset, so after the next map it held 437 records against
        a count of 400, with overlapping StartTimes.
