@@ -829,6 +829,18 @@ package olv_env_pkg;
       if (outcome != 0) upstream.play(maps[$].records, frame, now);
     endfunction
 
+    // Record on the port this cycle
+    function model_rec_t port_record();
+      model_rec_t record;
+      record.alloc_id = vif.rec_alloc_id;
+      record.start = vif.rec_start;
+      record.grant = vif.rec_grant;
+      record.dbru = vif.rec_dbru;
+      record.ploam = vif.rec_ploam;
+      record.profile = vif.rec_profile;
+      return record;
+    endfunction
+
     function void sample_records(bit strobe);
       int offset;
       model_rec_t record;
@@ -839,12 +851,7 @@ package olv_env_pkg;
         open_map.first_offer_cycle = offset;
       end
       if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) begin
-        record.alloc_id = vif.rec_alloc_id;
-        record.start = vif.rec_start;
-        record.grant = vif.rec_grant;
-        record.dbru = vif.rec_dbru;
-        record.ploam = vif.rec_ploam;
-        record.profile = vif.rec_profile;
+        record = port_record();
         if (open_map == null || open_map.done_cycle >= 0) begin
           error("record transferred outside a map in progress");
         end else if (open_map.first_record_cycle < 0) begin
@@ -898,16 +905,8 @@ package olv_env_pkg;
     // at map_abort and sends what it holds at map_done. It runs through a reset of the block.
     function void framer_sample();
       model_rec_t sorted[$];
-      if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) begin
-        model_rec_t record;
-        record.alloc_id = vif.rec_alloc_id;
-        record.start = vif.rec_start;
-        record.grant = vif.rec_grant;
-        record.dbru = vif.rec_dbru;
-        record.ploam = vif.rec_ploam;
-        record.profile = vif.rec_profile;
-        downstream.held.push_back(record);
-      end
+      if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1)
+        downstream.held.push_back(port_record());
       if (vif.map_abort === 1'b1) downstream.held.delete();
       if (vif.map_done !== 1'b1) return;
 
