@@ -121,9 +121,12 @@ run_one() {
       init_verilator="+verilator+rand+reset+2"
     fi
     if [ "$sim" = poppy ]; then
+      # A planted fault can fail an assertion every cycle up to the watchdog, which wrote logs of
+      # several gigabytes, so the run ends at the 100th error. The testbench's own checks stop
+      # well before that.
       # shellcheck disable=SC2086
-      timeout "$timeout_s" poppy sim -f "$build/$id.f" --top "$top" --seed "$seed" $init_poppy $plusargs \
-        >> "$log" 2>&1
+      timeout "$timeout_s" poppy sim -f "$build/$id.f" --top "$top" --seed "$seed" \
+        --stop-after-errors 100 $init_poppy $plusargs >> "$log" 2>&1
     else
       local obj=$build/$id.obj
       rm -rf "$obj"
