@@ -575,7 +575,8 @@ Event counters and interrupt bits, in bit order:
      - executed commands with a result other than OK
 
 A clearing write to a counter in the cycle of its event leaves the counter at 1, and an
-IRQ_STATUS bit whose event comes in the cycle of its W1C write stays set.
+IRQ_STATUS bit whose event comes in the cycle of its W1C write stays set. In the same way, a write
+to MAP_CYCLES in the cycle of ``map_done`` leaves that map's cycle in MAP_CYCLES[31:16].
 
 Allocation-status intake
 ------------------------
