@@ -1427,6 +1427,182 @@ task automatic test_meet_deadline_commit();
   env.check_frame_reg();
 endtask
 
+// MAP_CYCLES writes against map_done
+
+// The fields of MAP_CYCLES against what the port showed
+task automatic race_map_cycles_check(int last, int highest, string label);
+  int value_last;
+  int value_highest;
+  env.read_map_cycles(value_last, value_highest);
+  env.check(value_last == last && value_highest == highest, $sformatf(
+            "%s: MAP_CYCLES last %0d and highest %0d, expected %0d and %0d",
+            label,
+            value_last,
+            value_highest,
+            last,
+            highest
+            ));
+endtask
+
+// Records of the map taken one at a time, with rec_ready high for one cycle, until `count` of
+// them have been transferred
+task automatic race_map_cycles_trickle(int count);
+  while (env.downstream.collected.size() < count) begin
+    @(negedge env.vif.clk);
+    if (env.vif.rec_valid === 1'b1 && env.downstream.ready_cycle <= env.now) begin
+      env.downstream.ready_cycle = env.now + 2;
+    end
+  end
+endtask
+
+// Where a write fell against map_done, in words
+function automatic string race_map_cycles_placement(int seen);
+  if (seen == 0) return "in the same cycle";
+  if (seen == -1) return "one cycle before";
+  if (seen == 1) return "one cycle after";
+  return $sformatf("%0d cycles off", seen);
+endfunction
+
+// One map whose last record is held until `release_cycle`, so that map_done comes `lag` cycles
+// later. With `write` set, a MAP_CYCLES write has its access phase `offset` cycles after the
+// planned map_done. Returns the cycle numbers of map_done in the frame and in the run, and the
+// run cycle of the write.
+task automatic race_map_cycles_map(int release_cycle, int lag, bit write, int offset,
+                                   int unsigned data, output int done_offset,
+                                   output longint done_cycle, output longint write_cycle);
+  longint strobe;
+  int count;
+  bit pslverr;
+  strobe = meet_strobe();
+  meet_until(strobe - 3);
+  env.cfg.ready_percent = 0;
+  meet_until(strobe + 1);
+  count = env.expected_normal.size();
+  env.check(env.open_map.predictable && count > 0, $sformatf(
+            "map of frame %0d: %0d records predicted, predictable %b",
+            env.open_map.frame,
+            count,
+            env.open_map.predictable
+            ));
+
+  // Every record but the last, then the last one offered and held
+  race_map_cycles_trickle(count - 1);
+  while (env.vif.rec_valid !== 1'b1 && env.now < strobe + release_cycle - 2) begin
+    @(negedge env.vif.clk);
+  end
+  env.check(env.vif.rec_valid === 1'b1 && env.now <= strobe + release_cycle - 2, $sformatf(
+            "last record of %0d not offered by cycle %0d of the frame", count, release_cycle - 2));
+  env.downstream.ready_cycle = strobe + release_cycle;
+
+  write_cycle = -1;
+  if (write) begin
+    write_cycle = strobe + release_cycle + lag + offset;
+    meet_apb_at(write_cycle, RegMapCycles, data, pslverr);
+    env.check(!pslverr, "PSLVERR on a MAP_CYCLES write");
+  end
+  env.wait_map_done();
+  env.cfg.ready_percent = 100;
+  done_offset = env.open_map.done_cycle;
+  done_cycle = env.open_map.strobe_cycle + done_offset;
+  env.check(done_offset >= 0 && env.open_map.status == 1 && env.open_map.records.size() == count,
+            $sformatf(
+            "last record released in cycle %0d: map_done in cycle %0d with status %0d, %0d records",
+            release_cycle,
+            done_offset,
+            env.open_map.status,
+            env.open_map.records.size()
+            ));
+endtask
+
+// Pairs of maps in consecutive frames: one that ends late, then one that ends early with a
+// MAP_CYCLES write one cycle before, in or one cycle after its map_done, or with none. The highest
+// cycle stays the late map's unless the write cleared it, and a write in the cycle of map_done
+// leaves the early map's cycle.
+task automatic test_race_map_cycles();
+  int offsets[3] = '{0, -1, 1};
+  int unsigned data[3] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h5A5A_A5A5};
+  int hits[3] = '{0, 0, 0};
+  int rounds = 3;
+  int lag;
+  int highest;
+  int done_offset;
+  longint done_cycle;
+  longint write_cycle;
+  env.start();
+  meet_stream_provision();
+  env.run_frames(3);
+
+  // Cycles from the last record to map_done, then a cleared highest cycle
+  env.wait_map_done();
+  race_map_cycles_map(env.cfg.frame_words / 4, 0, 0, 0, 0, done_offset, done_cycle, write_cycle);
+  lag = done_offset - env.cfg.frame_words / 4;
+  $display("map_done %0d cycles after the last record", lag);
+  env.write(RegMapCycles, 32'hFFFF_FFFF);
+  highest = 0;
+  race_map_cycles_check(done_offset, highest, "after a write past map_done");
+
+  for (int round = 0; round < rounds; round++) begin
+    for (int trial = 0; trial < 4; trial++) begin
+      int placement;
+      int late_ready;
+      int early_ready;
+      int late_done;
+      int early_done;
+      int cleared_nothing;
+      string label;
+      placement   = (trial + round) % 4;
+      late_ready  = env.cfg.frame_words * 7 / 10 - 97 * round - 13 * trial;
+      early_ready = env.cfg.frame_words / 4 + 31 * round + 7 * trial;
+
+      // Late map, no write
+      race_map_cycles_map(late_ready, lag, 0, 0, 0, late_done, done_cycle, write_cycle);
+      if (late_done > highest) highest = late_done;
+      race_map_cycles_check(late_done, highest, $sformatf("late map in cycle %0d", late_done));
+
+      // Early map, with a write about its map_done in placements 0 to 2
+      race_map_cycles_map(early_ready, lag, placement < 3, placement < 3 ? offsets[placement] : 0,
+                          data[(trial+round)%3], early_done, done_cycle, write_cycle);
+      cleared_nothing = (early_done > highest) ? early_done : highest;
+      if (write_cycle < 0) begin
+        label   = $sformatf("early map in cycle %0d, no write", early_done);
+        highest = cleared_nothing;
+        env.check(highest != early_done, $sformatf(
+                  "%s: the highest and the latest cycle are the same", label));
+      end else begin
+        int seen;
+        int planned;
+        string where;
+        seen = int'(write_cycle - done_cycle);
+        planned = offsets[placement];
+        where = race_map_cycles_placement(seen);
+        label = $sformatf("early map in cycle %0d, MAP_CYCLES written %s", early_done, where);
+        env.check(seen == planned, $sformatf(
+                  "%s, planned %s", label, race_map_cycles_placement(planned)));
+        if (seen >= -1 && seen <= 1) hits[seen+1]++;
+
+        // A write up to and in the cycle of map_done clears before the map's cycle is taken
+        highest = (seen <= 0) ? early_done : 0;
+        env.check(highest != cleared_nothing, $sformatf(
+                  "%s: a write that cleared nothing would leave the same MAP_CYCLES", label));
+        if (seen == 0) begin
+          env.check(highest != 0, $sformatf(
+                    "%s: a write that took precedence would leave the same MAP_CYCLES", label));
+        end
+      end
+      $display("round %0d: late map_done in cycle %0d, %s", round, late_done, label);
+      race_map_cycles_check(early_done, highest, label);
+    end
+  end
+  $display("MAP_CYCLES writes one cycle before, in and one cycle after map_done: %0d, %0d, %0d",
+           hits[0], hits[1], hits[2]);
+  env.check(hits[0] > 0 && hits[1] > 0 && hits[2] > 0,
+            "not every placement of the MAP_CYCLES write against map_done was reached");
+
+  env.run_frames(1);
+  env.check_counters();
+  env.check_frame_reg();
+endtask
+
 task automatic run_meet_test(string name, output bit matched);
   matched = 1;
   case (name)
@@ -1445,6 +1621,7 @@ task automatic run_meet_test(string name, output bit matched);
     "meet_strobe_done": test_meet_strobe_done();
     "meet_commit_strobe": test_meet_commit_strobe();
     "meet_deadline_commit": test_meet_deadline_commit();
+    "race_map_cycles": test_race_map_cycles();
     default: matched = 0;
   endcase
 endtask
