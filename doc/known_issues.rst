@@ -23,8 +23,8 @@ without failing.
        concurrent assertion in the simulator
      - It spans the sequencer and the command queue, and neither module sees both signals. The
        proof's harness checks it.
-   * - The equivalence proofs run with the checker's control rule off
-     - With the rule on, the checker finds no partner for the reset synchronizer's output register
+   * - The equivalence proofs do not check clock and reset pins for pulses that the RTL lacks
+     - With that check on, the checker pairs nothing with the reset synchronizer's output register
        and gives no answer in any mode tried. A script checks the netlist's clock and reset wiring
        in its place before every proof. A stricter proof that compares the designs only after a
        common reset was not decided: once it reported a difference at one macro write-data pin

@@ -10,8 +10,8 @@ are marked there as known and named here.
 
    * - Item
      - Reason
-   * - The equivalence proofs run with the checker's control rule off
-     - With the rule on, the checker finds no partner for the reset synchronizer's output register
+   * - The equivalence proofs do not check clock and reset pins for pulses that the RTL lacks
+     - With that check on, the checker pairs nothing with the reset synchronizer's output register
        and gives no answer, as for the allocator. ``dv/gate/reset_tree.py`` checks the clock and
        reset wiring in its place, but it does not trace the register files' ``rclk`` and ``wclk``
        pins; those were checked by hand on one routed netlist (each macro clock comes from ``clk``

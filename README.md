@@ -124,7 +124,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Nets routed and router DRC violations | every net, none | sr 38,246 of 38,246 and 0, co 41,609 of 41,609 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
 | Worst setup and hold slack after routing, slow corner | not negative | sr +894.2 and +63.7 ps, co +758.6 and +56.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Worst setup and hold slack after routing, fast corner | not negative | sr +1,433.3 and +9.4 ps, co +1,371.2 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
+| Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 23 killed, 7 proved equivalent, none waived | `make mutants` |
@@ -260,7 +260,7 @@ this block; synthesis reports its cell count.
 | Nets routed and router DRC violations | every net, none | 105,219 of 105,219 and 0 | `make pnr BLOCK=usrx` |
 | Worst setup and hold slack after routing, slow corner | not negative | +1,224.5 and +57.0 ps | `make pnr BLOCK=usrx` |
 | Worst setup and hold slack after routing, fast corner | not negative | +1,605.6 and +12.1 ps | `make pnr BLOCK=usrx` |
-| Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), with the control rule off as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
+| Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), without the check of clock and reset pulses as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,890 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
 | Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 103 of 103 covergroup bins | `make coverage BLOCK=usrx` |
 | Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
