@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written by reviewers who had only the requirements and
-the plan, and who worked concrete cases through it. A second set of cases came later from a
+The plan was reviewed before any RTL was written, with only the requirements and the plan at
+hand, by working concrete cases through it. A second set of cases came later from a
 reading of the plan against the requirements. Each case below held against the design of its time.
 The fix is in the specification and the RTL, except for three open cases whose rows give the reason
 there is none, and the last column names the test or run that covers it. Where a later row changes

@@ -1,8 +1,8 @@
 Upstream burst receiver design review
 =====================================
 
-The plan of the receiver was reviewed before any RTL was written by a reviewer who had only the
-requirements and the plan and who worked concrete cases through it. The microarchitecture that
+The plan of the receiver was reviewed before any RTL was written, with only the requirements and
+the plan at hand, by working concrete cases through it. The microarchitecture that
 came out of it (the burst summaries, the token stream to the parser, the beat stream to the
 delineation) got a second review of the same kind once it was written down. The table keeps every
 case that held against the design at the time, then the faults that the tests found where two
