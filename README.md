@@ -55,11 +55,10 @@ issues.
   boundary by a commit.
 - co build: a schedule-hint port that grants announced words ahead of the report.
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is described in
-[doc/architecture.rst](doc/architecture.rst), the design review in
-[doc/design_review.rst](doc/design_review.rst) and open items in
-[doc/known_issues.rst](doc/known_issues.rst). The register header for software is
-[sw/olv_dba_regs.h](sw/olv_dba_regs.h).
+The block is specified in the [interface specification](doc/interface.rst) and described in the
+[microarchitecture](doc/architecture.rst). The [design review](doc/design_review.rst) keeps the
+cases that shaped it, and the [known issues](doc/known_issues.rst) its open items. The register
+header for software is [sw/olv_dba_regs.h](sw/olv_dba_regs.h).
 
 ## Using it
 
@@ -80,8 +79,8 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 CI runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`
 through `.ci/run`, for the allocator and, with `BLOCK=usrx` and `make header-check`, for the
 upstream receiver (below), the two blocks side by side. The layout, equivalence and gate-level
-runs are outside CI. The tools behind these targets and their versions are listed in
-[tools/README.rst](tools/README.rst).
+runs are outside CI. The tools behind these targets and their versions are listed under
+[tools/](tools/README.rst).
 
 ## Measured results
 
@@ -213,11 +212,10 @@ burst unit and the delay buffer build their rings from one FIFO, `olv_usrx_fifo`
   a FIFO, DBRu CRC-8, BIP-32, idle frames, and one status record per descriptor, always in order.
 - 20 global counters, four per-ONU counters for 256 ONUs in an SRAM, and eight interrupt causes.
 
-The specification is [doc/usrx/interface.rst](doc/usrx/interface.rst), the microarchitecture is
-described in [doc/usrx/architecture.rst](doc/usrx/architecture.rst), the design review in
-[doc/usrx/design_review.rst](doc/usrx/design_review.rst) and open items in
-[doc/usrx/known_issues.rst](doc/usrx/known_issues.rst). The register header is
-[sw/olv_usrx_regs.h](sw/olv_usrx_regs.h).
+The receiver is specified in its [interface specification](doc/usrx/interface.rst) and described
+in its [microarchitecture](doc/usrx/architecture.rst). Its [design review](doc/usrx/design_review.rst)
+keeps the cases that shaped it, and its [known issues](doc/usrx/known_issues.rst) its open items.
+The register header is [sw/olv_usrx_regs.h](sw/olv_usrx_regs.h).
 
 ### Using it
 
@@ -235,7 +233,7 @@ Every target takes `BLOCK=usrx`.
 | `make gate BLOCK=usrx` | the synthesized netlist through one top-level test (`clean_fec`) and a reset check from unknown state |
 | `make header-check` | compiles the register header and checks its definitions |
 | `make mutants BLOCK=usrx` | the planted faults of `dv/usrx/mutants/table.tsv` |
-| `make coverage BLOCK=usrx` | line and branch coverage of the receiver's RTL over its regression, and its covergroups against the test plan (`doc/usrx/test_plan.rst`) |
+| `make coverage BLOCK=usrx` | line and branch coverage of the receiver's RTL over its regression, and its covergroups against the receiver's [test plan](doc/usrx/test_plan.rst) |
 | `make formal BLOCK=usrx` | the proofs under `dv/usrx/formal/` |
 
 ### Measured results
