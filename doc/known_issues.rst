@@ -4,7 +4,9 @@ Known issues
 This list is for release 1.1 of the allocator. Each line is a failing test, a missed or unmeasured
 target, a step not built yet, or a weakness found by a test or by reading, with its reason. The
 failing tests are the regression lines marked ``known:``, which ``make test`` runs and reports
-without failing.
+without failing. A figure that names a test was measured by that test's line of the regression
+list, run alone with ``make test VARIANT=<kind> TEST=<test> SEED=<seed>`` and the line's plusargs
+in ``ARGS``.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +17,7 @@ without failing.
      - An unbounded proof by PDR did not converge within an hour at 4 T-CONTs and 2 ONUs. Depth 24
        covers the longest walk of that size with six cycles of stall or restart. Splitting the
        check into four parallel tasks made its slowest part longer than the whole, so it stays one
-       task of about 6.5 minutes.
+       task of about 6.5 minutes (``make formal``).
    * - No formal proof for the sweeps, the surplus pass or the configuration block as a whole
      - Proofs cover the packer, the SRAM arbiters, the sweep FIFO, the status intake and the
        command queue. The other units are covered by simulation, unit testbenches and assertions.
@@ -43,7 +45,7 @@ without failing.
        window whose frames have passed at once, so the two could differ after a skip.
    * - ``make coverage`` takes about 7.5 minutes on 8 cores
      - Most of it is compiling the testbench, whose test sequences become very large functions.
-       The run is in CI, whose whole run took 16.5 minutes.
+       The run is in CI, whose whole run (``.ci/run``) took 16.5 minutes.
    * - Overload fill at small size with quiet windows is checked where the specification states
        no bound
      - At 4,000-word frames a minimum grant plus one burst's extras is more than 1% of a frame's
@@ -139,15 +141,15 @@ without failing.
    * - Fallback map at the latest deadline under the intake limit (``traffic_fallback``): it
        does not end before the next strobe
      - With the deadline at 35,000 and no intake, the fallback map of 1,024 records ends in cycle
-       37,059 in both builds (``fallback_latest``). Each stored record or hint takes a T-CONT
-       table cycle from the pack, so 2N status records arriving from the deadline on move the end
-       to cycle 39,102 in the sr build, and 2N records with the 1,807 hints that still fit in the
-       frame move it to cycle 40,909 in the co build. These ends were measured with the strobe
-       moved 8,000 cycles later. Under this traffic the map ends 4,102 cycles after the deadline
-       in sr, and 7,174 in co when all 3N hints follow the records, so it ends before the strobe
-       only for a deadline of at most 34,777 (sr) or 31,705 (co). Deadlines of 34,700 and 31,650
-       were seen to hold and 34,780 and 31,720 to miss. Both tests stay in the regression as
-       ``known:``.
+       37,059 in both builds (``make test VARIANT=sr TEST=fallback_latest``, and ``VARIANT=co``).
+       Each stored record or hint takes a T-CONT table cycle from the pack, so 2N status records
+       arriving from the deadline on move the end to cycle 39,102 in the sr build, and 2N records
+       with the 1,807 hints that still fit in the frame move it to cycle 40,909 in the co build.
+       These ends were measured with the strobe moved 8,000 cycles later. Under this traffic the
+       map ends 4,102 cycles after the deadline in sr, and 7,174 in co when all 3N hints follow the
+       records, so it ends before the strobe only for a deadline of at most 34,777 (sr) or 31,705
+       (co). Deadlines of 34,700 and 31,650 were seen to hold and 34,780 and 31,720 to miss, each
+       run with ``ARGS=+deadline=<cycle>``. Both tests stay in the regression as ``known:``.
    * - The weighted-product pairing check in ``olv_sweep_weigh`` repeats the design's rule for
        choosing the quantum
      - It checks the pipeline and the pairing of product and slot, not the rule itself, which

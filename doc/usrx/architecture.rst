@@ -195,7 +195,8 @@ because that test stops short of it.
 The FIFO itself is rounded up to the next power of two (64 entries, 32 in the small build), and
 an assertion in ``olv_rs_buf`` holds the count to the derived bound. At 43 entries the pointers
 wrap through a compare, and the equivalence checker then found no relation between the netlist's
-pointer registers and the RTL's, while at 64 it proved the netlist in about two minutes.
+pointer registers and the RTL's, while at 64 it proved the netlist in about two minutes
+(``make equiv BLOCK=usrx``).
 
 Every queue carries an assertion that it never overflows, and the top-level tests run the review
 cases (a burst of 3,500 words of full codewords in error, and the full, short, minimum sequence

@@ -2,8 +2,11 @@ Upstream burst receiver known issues
 ====================================
 
 This list is for release 1.0 of the receiver. Each line is a missed or unmeasured target, or a
-weakness found by a test, a proof or by reading, with its reason. Tests of the receiver's section of the regression list that fail
-are marked there as known and named here.
+weakness found by a test, a proof or by reading, with its reason. Tests of the receiver's section
+of the regression list that fail are marked there as known and named here. A figure that names a
+test was measured by that test's line of the receiver's section, run alone with
+``make test BLOCK=usrx VARIANT=<kind> TEST=<test> SEED=<seed>`` and the line's plusargs in
+``ARGS``.
 
 .. list-table::
    :header-rows: 1
@@ -82,8 +85,8 @@ are marked there as known and named here.
        two write ports and a read port. The delineation also delays the whole beat (about 870
        flip-flops) where a few fields would do.
    * - The decoding latency has no target
-     - The tests measure 131 cycles from a start word to the burst's first XGEM beat (70 from the
-       end of its first codeword) and only bound it at 512 cycles.
+     - The ``latency`` test measures 131 cycles from a start word to the burst's first XGEM beat
+       (70 from the end of its first codeword), and the tests only bound it at 512 cycles.
    * - Two planted faults are waived, not proved
      - M11 and M14 change the reset value of a register that is overwritten before any output
        can see it (``dv/usrx/mutants/waivers.tsv`` gives each reason). The miters of the whole

@@ -139,11 +139,12 @@ it. A fairness figure compares each T-CONT's surplus over the maps with the sum 
 fair shares of their room, in quanta of the larger of its weight times the largest round quantum
 and the minimum grant.
 
-The layout figures are for the whole block at 50% core utilisation (sr 238.4 um square with 33
-SRAM macros, co 282.9 um square with 49), after detailed route, with the macros' single timing view
-at both corners. The cell counts after layout (sr 35,430, co 38,119) include the buffers added by
-timing and hold repair. The co build's count after synthesis lies 39 cells under the limit, and
-synthesis moves it by a few hundred cells with small changes elsewhere in the RTL.
+The layout figures (`make pnr`, `make pnr PNR_BUILD=co`) are for the whole block at 50% core
+utilisation (sr 238.4 um square with 33 SRAM macros, co 282.9 um square with 49), after detailed
+route, with the macros' single timing view at both corners. The cell counts after layout (sr
+35,430, co 38,119) include the buffers added by timing and hold repair. The co build's count after
+synthesis (`make synth`) lies 39 cells under the limit, and synthesis moves it by a few hundred
+cells with small changes elsewhere in the RTL.
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
@@ -263,11 +264,12 @@ this block; synthesis reports its cell count.
 | Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 103 of 103 covergroup bins | `make coverage BLOCK=usrx` |
 | Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
 
-The layout figures are for the whole receiver at the shipped sizes, 191.6 um square at 45% core
-utilisation with its three macros, after detailed route, with the macros' single timing view at
-both corners. The cell count after layout (104,487) includes the buffers added by timing and hold
-repair. The register files' pins sit on every third M4 track beside the macros' own supply rails,
-so the layout moves each macro by a few nanometres after placement to keep the M5 tracks off its
-pins (`syn/usrx/macro_snap.tcl`). Without that the router was left with 45 to 50 violations at
-those pins. With the record FIFO at 64 entries the default detailed-route seed still left 12 at
-one register file's pins, and seed 2 (set in `syn/usrx/config.mk`) routes clean.
+The layout figures (`make pnr BLOCK=usrx`) are for the whole receiver at the shipped sizes, 191.6
+um square at 45% core utilisation with its three macros, after detailed route, with the macros'
+single timing view at both corners. The cell count after layout (104,487) includes the buffers
+added by timing and hold repair. The register files' pins sit on every third M4 track beside the
+macros' own supply rails, so the layout moves each macro by a few nanometres after placement to
+keep the M5 tracks off its pins (`syn/usrx/macro_snap.tcl`). Without that the router was left
+with 45 to 50 violations at those pins. With the record FIFO at 64 entries the default
+detailed-route seed still left 12 at one register file's pins, and seed 2 (set in
+`syn/usrx/config.mk`) routes clean.
