@@ -40,7 +40,7 @@ from a test of passes cut near the end of their fixed sweep. Tests run with
      - high
      - Records carry their upstream frame, the state keeps three maps of history, and the
        reconciliation subtracts every map after the report's frame.
-     - ``late_report``, ``rpt_demand`` unit test
+     - ``late_report``, ``rpt`` unit test (demand cases)
    * - Read-modify-write intake cannot keep up with 256 bursts of four one-word allocations.
      - high
      - One record per allocation, written blind in one cycle into the lane of its arrival
@@ -86,7 +86,7 @@ from a test of passes cut near the end of their fixed sweep. Tests run with
      - high
      - The frame number is loaded from the framer at every strobe, and records are ignored
        until the first strobe after initialization.
-     - ``reset_mid_traffic``, ``seq_basic``
+     - ``reset_mid_traffic``, ``seq`` unit test
    * - Banked assured credit lets early slots take the room that later slots' current
        guarantees need.
      - high
