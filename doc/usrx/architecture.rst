@@ -199,5 +199,5 @@ pointer registers and the RTL's, while at 64 it proved the netlist in about two 
 (``make equiv BLOCK=usrx``).
 
 Every queue carries an assertion that it never overflows, and the top-level tests run the review
-cases (a burst of at least 3,500 words of full codewords in error, and the full, short, minimum sequence
-above) with those assertions on.
+cases (a burst of at least 3,500 words of full codewords in error, and the full, short, minimum
+sequence above) with those assertions on.
