@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written by reviewers who had only the requirements and
-the plan, and who worked concrete cases through it. A second set of cases came later from a
+The plan was reviewed before any RTL was written, with only the requirements and the plan at
+hand, by working concrete cases through it. A second set of cases came later from a
 reading of the plan against the requirements. Each case below held against the design of its time.
 The fix is in the specification and the RTL, except for three open cases whose rows give the reason
 there is none, and the last column names the test or run that covers it. Where a later row changes
@@ -40,7 +40,7 @@ from a test of passes cut near the end of their fixed sweep. Tests run with
      - high
      - Records carry their upstream frame, the state keeps three maps of history, and the
        reconciliation subtracts every map after the report's frame.
-     - ``late_report``, ``rpt_demand`` unit test
+     - ``late_report``, ``rpt`` unit test (demand cases)
    * - Read-modify-write intake cannot keep up with 256 bursts of four one-word allocations.
      - high
      - One record per allocation, written blind in one cycle into the lane of its arrival
@@ -86,7 +86,7 @@ from a test of passes cut near the end of their fixed sweep. Tests run with
      - high
      - The frame number is loaded from the framer at every strobe, and records are ignored
        until the first strobe after initialization.
-     - ``reset_mid_traffic``, ``seq_basic``
+     - ``reset_mid_traffic``, ``seq`` unit test
    * - Banked assured credit lets early slots take the room that later slots' current
        guarantees need.
      - high

@@ -55,11 +55,10 @@ issues.
   boundary by a commit.
 - co build: a schedule-hint port that grants announced words ahead of the report.
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is described in
-[doc/architecture.rst](doc/architecture.rst), the design review in
-[doc/design_review.rst](doc/design_review.rst) and open items in
-[doc/known_issues.rst](doc/known_issues.rst). The register header for software is
-[sw/olv_dba_regs.h](sw/olv_dba_regs.h).
+The block is specified in the [interface specification](doc/interface.rst) and described in the
+[microarchitecture](doc/architecture.rst). The [design review](doc/design_review.rst) keeps the
+cases that shaped it, and the [known issues](doc/known_issues.rst) its open items. The register
+header for software is [sw/olv_dba_regs.h](sw/olv_dba_regs.h).
 
 ## Using it
 
@@ -80,8 +79,8 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 CI runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`
 through `.ci/run`, for the allocator and, with `BLOCK=usrx` and `make header-check`, for the
 upstream receiver (below), the two blocks side by side. The layout, equivalence and gate-level
-runs are outside CI. The tools behind these targets and their versions are listed in
-[tools/README.rst](tools/README.rst).
+runs are outside CI. The tools behind these targets and their versions are listed under
+[tools/](tools/README.rst).
 
 ## Measured results
 
@@ -124,7 +123,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Nets routed and router DRC violations | every net, none | sr 38,246 of 38,246 and 0, co 41,609 of 41,609 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
 | Worst setup and hold slack after routing, slow corner | not negative | sr +894.2 and +63.7 ps, co +758.6 and +56.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Worst setup and hold slack after routing, fast corner | not negative | sr +1,433.3 and +9.4 ps, co +1,371.2 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Routed and synthesized netlists equal to the RTL | proved | both builds proved (with the control rule off, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
+| Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 23 killed, 7 proved equivalent, none waived | `make mutants` |
@@ -140,11 +139,12 @@ it. A fairness figure compares each T-CONT's surplus over the maps with the sum 
 fair shares of their room, in quanta of the larger of its weight times the largest round quantum
 and the minimum grant.
 
-The layout figures are for the whole block at 50% core utilisation (sr 238.4 um square with 33
-SRAM macros, co 282.9 um square with 49), after detailed route, with the macros' single timing view
-at both corners. The cell counts after layout (sr 35,430, co 38,119) include the buffers added by
-timing and hold repair. The co build's count after synthesis lies 39 cells under the limit, and
-synthesis moves it by a few hundred cells with small changes elsewhere in the RTL.
+The layout figures (`make pnr`, `make pnr PNR_BUILD=co`) are for the whole block at 50% core
+utilisation (sr 238.4 um square with 33 SRAM macros, co 282.9 um square with 49), after detailed
+route, with the macros' single timing view at both corners. The cell counts after layout (sr
+35,430, co 38,119) include the buffers added by timing and hold repair. The co build's count after
+synthesis (`make synth`) lies 39 cells under the limit, and synthesis moves it by a few hundred
+cells with small changes elsewhere in the RTL.
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
@@ -213,11 +213,10 @@ burst unit and the delay buffer build their rings from one FIFO, `olv_usrx_fifo`
   a FIFO, DBRu CRC-8, BIP-32, idle frames, and one status record per descriptor, always in order.
 - 20 global counters, four per-ONU counters for 256 ONUs in an SRAM, and eight interrupt causes.
 
-The specification is [doc/usrx/interface.rst](doc/usrx/interface.rst), the microarchitecture is
-described in [doc/usrx/architecture.rst](doc/usrx/architecture.rst), the design review in
-[doc/usrx/design_review.rst](doc/usrx/design_review.rst) and open items in
-[doc/usrx/known_issues.rst](doc/usrx/known_issues.rst). The register header is
-[sw/olv_usrx_regs.h](sw/olv_usrx_regs.h).
+The receiver is specified in its [interface specification](doc/usrx/interface.rst) and described
+in its [microarchitecture](doc/usrx/architecture.rst). Its [design review](doc/usrx/design_review.rst)
+keeps the cases that shaped it, and its [known issues](doc/usrx/known_issues.rst) its open items.
+The register header is [sw/olv_usrx_regs.h](sw/olv_usrx_regs.h).
 
 ### Using it
 
@@ -235,7 +234,7 @@ Every target takes `BLOCK=usrx`.
 | `make gate BLOCK=usrx` | the synthesized netlist through one top-level test (`clean_fec`) and a reset check from unknown state |
 | `make header-check` | compiles the register header and checks its definitions |
 | `make mutants BLOCK=usrx` | the planted faults of `dv/usrx/mutants/table.tsv` |
-| `make coverage BLOCK=usrx` | line and branch coverage of the receiver's RTL over its regression, and its covergroups against the test plan (`doc/usrx/test_plan.rst`) |
+| `make coverage BLOCK=usrx` | line and branch coverage of the receiver's RTL over its regression, and its covergroups against the receiver's [test plan](doc/usrx/test_plan.rst) |
 | `make formal BLOCK=usrx` | the proofs under `dv/usrx/formal/` |
 
 ### Measured results
@@ -260,16 +259,17 @@ this block; synthesis reports its cell count.
 | Nets routed and router DRC violations | every net, none | 105,219 of 105,219 and 0 | `make pnr BLOCK=usrx` |
 | Worst setup and hold slack after routing, slow corner | not negative | +1,224.5 and +57.0 ps | `make pnr BLOCK=usrx` |
 | Worst setup and hold slack after routing, fast corner | not negative | +1,605.6 and +12.1 ps | `make pnr BLOCK=usrx` |
-| Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), with the control rule off as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
+| Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), without the check of clock and reset pulses as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,890 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
 | Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 103 of 103 covergroup bins | `make coverage BLOCK=usrx` |
 | Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
 
-The layout figures are for the whole receiver at the shipped sizes, 191.6 um square at 45% core
-utilisation with its three macros, after detailed route, with the macros' single timing view at
-both corners. The cell count after layout (104,487) includes the buffers added by timing and hold
-repair. The register files' pins sit on every third M4 track beside the macros' own supply rails,
-so the layout moves each macro by a few nanometres after placement to keep the M5 tracks off its
-pins (`syn/usrx/macro_snap.tcl`). Without that the router was left with 45 to 50 violations at
-those pins. With the record FIFO at 64 entries the default detailed-route seed still left 12 at
-one register file's pins, and seed 2 (set in `syn/usrx/config.mk`) routes clean.
+The layout figures (`make pnr BLOCK=usrx`) are for the whole receiver at the shipped sizes, 191.6
+um square at 45% core utilisation with its three macros, after detailed route, with the macros'
+single timing view at both corners. The cell count after layout (104,487) includes the buffers
+added by timing and hold repair. The register files' pins sit on every third M4 track beside the
+macros' own supply rails, so the layout moves each macro by a few nanometres after placement to
+keep the M5 tracks off its pins (`syn/usrx/macro_snap.tcl`). Without that the router was left
+with 45 to 50 violations at those pins. With the record FIFO at 64 entries the default
+detailed-route seed still left 12 at one register file's pins, and seed 2 (set in
+`syn/usrx/config.mk`) routes clean.
