@@ -1,6 +1,6 @@
 # Olivet-DBA build entry points
 #
-# The commands of the simulator and of synthesis sit in tools/flow.mk; see tools/README.rst.
+# The commands of the simulator and of synthesis sit in tools/flow.mk, and their notes in tools/.
 
 BUILD   ?= build
 BLOCK   ?= dba
