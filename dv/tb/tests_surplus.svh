@@ -158,10 +158,26 @@ task automatic test_surplus_level();
   target_first_report("surplus_level");
 endtask
 
+// Whether the first fresh round of the latest pass started from a level of 0 rather than
+// stepping from the carried level, by the model's sums of its assured sweep
+function automatic bit surplus_from_zero(int level_before);
+  int room;
+  int weights;
+  int extras;
+  longint deficits;
+  longint words;
+  int short_weight;
+  int level_extras;
+  env.model.level_sums(room, weights, extras, deficits, words, short_weight, level_extras);
+  if (level_before == 0) return 1;
+  return short_weight == 0 && 256 * longint'(level_extras) + words > 256 * longint'(room);
+endfunction
+
 // The nested population under quiet windows, which move the level so that the rounds run over
 // the room at various slots. A slot whose record passes but does not fit is cut to what is left,
 // so a cut leaves nothing idle, and any map leaves less than the minimum grant plus one burst's
-// extras idle. Cuts of the unlimited T-CONT in slot N-1 are counted as well.
+// extras idle. Cuts of the unlimited T-CONT in slot N-1 are counted as well. Every overloaded map
+// from the second fills at least 99% where the fill bound applies.
 task automatic test_surplus_cut();
   int weights[int];
   int maxima[int];
@@ -172,6 +188,13 @@ task automatic test_surplus_cut();
   int most_idle_cut = 0;
   int limit;
   int no_room = 0;
+  int fill_maps = 0;
+  int fill_frame = -1;
+  int small_room = 0;
+  int from_zero = 0;
+  int not_overloaded = 0;
+  int low_fills = 0;
+  int previous_level;
   string no_room_text;
   real first_fill;
   real lowest = 100.0;
@@ -181,13 +204,16 @@ task automatic test_surplus_cut();
   surplus_nested_population(weights, maxima);
   surplus_provision(weights, maxima);
   surplus_first_map("surplus_cut", first_fill);
+  previous_level = env.model.carried_level();
   env.run_frames(1);
   limit = env.live_params.min_grant + 43 + olv_pkg::PloamWords + olv_pkg::DbruWords;
 
   for (int index = 0; index < 48; index++) begin
     int  idle;
+    int  level_before = previous_level;
     real fill;
     env.wait_map_done();
+    previous_level = env.model.carried_level();
     if (index % 5 == 1) env.quiet_port(2, 2345 + 7 * index);
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
       env.error($sformatf("surplus_cut: map of frame %0d did not end normally", env.open_map.frame
@@ -196,11 +222,30 @@ task automatic test_surplus_cut();
       continue;
     end
     surplus_check_registers("surplus_cut");
+
+    // Fill, where the bound applies
     if (!target_has_room(env.open_map)) begin
       no_room++;
+    end else if (!target_overloaded(env.open_map)) begin
+      not_overloaded++;
+    end else if (100 * limit >= target_available(env.open_map)) begin
+      small_room++;
+    end else if (surplus_from_zero(level_before)) begin
+      from_zero++;
     end else begin
       fill = target_fill(env.open_map);
-      if (fill < lowest) lowest = fill;
+      fill_maps++;
+      if (fill < TargetFillPercent) low_fills++;
+      if (fill_frame < 0 || fill < lowest) begin
+        lowest = fill;
+        fill_frame = env.open_map.frame;
+      end
+      env.check(fill >= TargetFillPercent, $sformatf(
+                "surplus_cut: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
+                fill,
+                env.open_map.frame,
+                TargetFillPercent
+                ));
     end
     idle = target_idle(env.open_map);
     if (idle > most_idle) most_idle = idle;
@@ -227,9 +272,17 @@ task automatic test_surplus_cut();
   end
   no_room_text = target_no_room_text(no_room);
   $display(
-      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map, lowest fill %0.3f%% (first map %0.3f%%, %s)",
-      cut_maps, last_cuts, last, most_idle_cut, most_idle, lowest, first_fill, no_room_text);
+      "FIGURE surplus_cut: %0d maps ended with a cut (%0d of them at slot %0d), at most %0d words idle after a cut and %0d in any map",
+      cut_maps, last_cuts, last, most_idle_cut, most_idle);
+
+  // The first map of the population starts its rounds from a level of 0, and four fresh rounds
+  // do not reach the level of maxima nested in six groups, so it is outside the fill bound
+  $display(
+      "FIGURE surplus_cut fill: %0.3f%% lowest fill of %0d overloaded maps from the second (map of frame %0d), %0d maps below %0.1f%%; not measured: the first map (%0.3f%%, its rounds start from a level of 0), %0d maps where the minimum grant plus one burst's extras (%0d words) is not below 1%% of the room for data, %0d maps whose rounds start from a level of 0, %0d maps not overloaded, %s",
+      lowest, fill_maps, fill_frame, low_fills, TargetFillPercent, first_fill, small_room, limit,
+      from_zero, not_overloaded, no_room_text);
   env.check(cut_maps > 0, "surplus_cut: no map ended with a cut");
+  env.check(fill_maps > 0, "surplus_cut: no map was measured against the fill target");
 endtask
 
 // The first map of 1,024 uncapped T-CONTs of weight 1 (or 1 to 16 with +weights=16): the later
