@@ -1089,40 +1089,94 @@ task automatic test_surplus_extras_room();
   target_first_report("surplus_extras_room");
 endtask
 
-// A capped T-CONT of weight 255 (maximum 5,000) among 1,023 of weight 1, then a commit that sets
-// its weight to 1: over the 64 maps from the commit every T-CONT stays within one quantum of its
-// share
+// A capped T-CONT of weight 255 (maximum 2,000) among 1,023 of weights 1 to 16, then a commit
+// that sets its weight to 1. Seven in eight of the others are capped at 1 to 20 words, well
+// below their shares, so the level after the commit is about 18 words a unit of weight and no
+// share falls below the minimum grant. Over the 64 maps from the commit every T-CONT stays within one quantum of
+// its share, and the capped T-CONT banks nothing from the frames spent at its maximum.
 task automatic test_fairness_weight_commit();
   int weights[int];
   int maxima[int];
   int assured[int];
+  int data[int];
   int last = env.cfg.num_tcont - 1;
+  int frames = 64;
+  int taken = 0;
+  int at_maximum = 0;
+  int below_maximum = 0;
+  int below_grant = 0;
+  int lightest = 0;
+  int heaviest = 0;
   real first_fill;
   real worst;
   real lowest;
-  env.cfg.watchdog_cycles = (30 + 64 + 24) * longint'(env.cfg.frame_words);
+  env.cfg.watchdog_cycles = (30 + frames + 24) * longint'(env.cfg.frame_words);
   env.start();
   surplus_onus(40, 40, 40, 40);
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
-    weights[alloc_id] = 1;
-    maxima[alloc_id]  = WordMax;
+    weights[alloc_id] = 1 + (alloc_id + alloc_id / 16) % 16;
+    if (alloc_id % 8 == 7) maxima[alloc_id] = WordMax;
+    else if (alloc_id % 2 == 0) maxima[alloc_id] = 2 + alloc_id % 11;
+    else maxima[alloc_id] = weights[alloc_id] + alloc_id % 5;
     assured[alloc_id] = 0;
   end
   weights[last] = 255;
-  maxima[last]  = 5000;
+  maxima[last]  = 2000;
   surplus_provision(weights, maxima);
   surplus_first_map("fairness_weight_commit", first_fill);
   env.run_frames(28);
 
+  // Stopped at its maximum before the commit
   env.wait_map_done();
+  target_data_of(env.open_map, data);
+  if (data.exists(last)) taken = data[last];
+  env.check(taken == maxima[last], $sformatf(
+            "fairness_weight_commit: Alloc-ID %0d took %0d words before the commit, its maximum %0d",
+            last,
+            taken,
+            maxima[last]
+            ));
   weights[last] = 1;
   env.tcont_set(last, last % env.cfg.num_onu, SourceReport, 0, 0, maxima[last], weights[last]);
   env.commit();
   env.run_frames(1);
-  target_fairness_run("fairness_weight_commit", 64, weights, maxima, assured, 0, 1, worst, lowest);
+  target_fairness_run("fairness_weight_commit", frames, weights, maxima, assured, 0, 1, worst,
+                      lowest);
   $display(
-      "FIGURE fairness_weight_commit Alloc-ID %0d: %0d surplus words in the 64 maps from the commit against a share of %0.1f, %0.2f quanta",
-      last, target_fair_measured[last], target_fair_share[last], target_fair_quanta[last]);
+      "FIGURE fairness_weight_commit Alloc-ID %0d: %0d surplus words in the %0d maps from the commit against a share of %0.1f, %0.2f quanta",
+      last, target_fair_measured[last], frames, target_fair_share[last], target_fair_quanta[last]);
+  env.check(target_fair_quanta[last] <= TargetFairnessQuanta, $sformatf(
+            "fairness_weight_commit: Alloc-ID %0d is %0.2f quanta from its share",
+            last,
+            target_fair_quanta[last]
+            ));
+
+  // The one-quantum bound has an exception for shares below the minimum grant, which this
+  // population must not reach, so a share there fails the test rather than loosen its bound
+  foreach (target_fair_share[alloc_id]) begin
+    real share = target_fair_share[alloc_id] / frames;
+    if (share >= maxima[alloc_id] - 0.001) begin
+      at_maximum++;
+      continue;
+    end
+    below_maximum++;
+    if (share < env.live_params.min_grant) below_grant++;
+    if (lightest == 0 || weights[alloc_id] < lightest) lightest = weights[alloc_id];
+    if (weights[alloc_id] > heaviest) heaviest = weights[alloc_id];
+  end
+  $display(
+      "FIGURE fairness_weight_commit population: %0d T-CONTs whose share is their maximum, %0d below it with weights %0d to %0d, %0d of them with a share below the minimum grant",
+      at_maximum, below_maximum, lightest, heaviest, below_grant);
+  env.check(below_grant == 0, $sformatf(
+            "fairness_weight_commit: %0d T-CONTs have a share below the minimum grant", below_grant
+            ));
+  env.check(at_maximum > 0 && below_maximum > 0 && heaviest > lightest, $sformatf(
+            "fairness_weight_commit: the shares do not mix capped T-CONTs and weights (%0d capped, %0d below the maximum with weights %0d to %0d)",
+            at_maximum,
+            below_maximum,
+            lightest,
+            heaviest
+            ));
 endtask
 
 task automatic run_surplus_test(string name, output bit matched);
