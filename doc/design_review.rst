@@ -360,7 +360,7 @@ The other three were gaps in the specification, which now settles them.
      - A slot stopped at its maximum gathers later quanta only up to d_s, its deficit when the
        surplus rounds began, and a whole grant of the remaining maximum keeps the rest of its
        allowance up to the same bound, so nothing is banked while a T-CONT is capped.
-     - ``fairness_weight_commit`` (0.00 quanta), ``sweep_steady`` unit test
+     - ``fairness_weight_commit`` (0.04 quanta), ``sweep_steady`` unit test
    * - A status record accepted one or two cycles after a strobe that cut the fixed sweep, for a
        slot just behind the sweep, was stored in the status lane that the sweep's last write-back
        had cleared a cycle or two before, and the T-CONT table's lane-owner assertion failed.

@@ -93,10 +93,12 @@ in ``ARGS``.
        from the carried level. A temporary assertion in the model never saw a later round with E
        above 0 over 12 tests. The logic (per-ONU flags of the round sweeps, an adder) was left in
        place, since the specification states E for every round.
-   * - The first overloaded map after reset fills 97.509% in ``surplus_level``, against 99%
+   * - The first overloaded map after reset fills 97.509% in ``surplus_level`` and
+       ``surplus_cut``, against 99%
      - Its maxima are nested in six groups, and from a level of 0 each of the four fresh rounds
        stops about one group, so the room left after the fourth stays idle. Every later map fills
-       100%. The line is ``known:``.
+       100%. The ``surplus_level`` line is ``known:``. ``surplus_cut`` prints that first map's
+       figure without checking it and checks every later map.
    * - A fair level below the minimum grant leaves up to 12% of the room idle
        (``surplus_held_level``: 88.243% at worst in 120 maps, against 99%)
      - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a

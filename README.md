@@ -105,7 +105,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited | at least 99% | 87.153% (lowest of 24 maps, 1 below 99%), missed (known issues); first map 100.000% | `make test VARIANT=sr TEST=surplus_extras_room` |
 | The same with weight 1, random Alloc-IDs, one T-CONT in five with a small fixed or assured rate | at least 99% | 100.000% with both seeds (first map and 39 maps after it) | `make test VARIANT=sr TEST=overload_steady SEED=5`, `make test VARIANT=sr TEST=overload_steady SEED=7` |
 | The same under random commits of weights, maxima and quiet windows | at least 99% | 100.000% (lowest of 48 maps), first maps after 48 changes 100.000% | `make test VARIANT=sr TEST=overload_churn` |
-| Idle words after a round ends in a cut, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras | 0 words after each of 22 cuts (18 at slot 1,023), 0 in any of 48 maps | `make test VARIANT=sr TEST=surplus_cut` |
+| Idle words after a round ends in a cut, and fill, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras; at least 99% | 0 words after each of 22 cuts (18 at slot 1,023), 0 in any of 48 maps; 100.000% (lowest of 48 maps from the second), first map after reset 97.509% (listed in the known issues) | `make test VARIANT=sr TEST=surplus_cut` |
 | A slot whose record cannot fit (Alloc-ID 3, on a burst of 360 extra words) ahead of one that can (Alloc-ID 100, 50 new words a frame on an open burst) | no map leaves the minimum grant or more idle while a later T-CONT is owed words | none of 24 maps, at most 376 words idle; Alloc-ID 100 took its 50 words in 9 maps and 1,100 words in all, because a poll of Alloc-ID 3 opens its burst of 361 words and leaves 15 in the maps where it is made | `make test VARIANT=sr TEST=surplus_unfit` |
 | The same with a minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach, ahead of 50 T-CONTs of maximum 50 | every T-CONT owed its maximum takes it | 0 of 1,200 T-CONT maps short, no map empty | `make test VARIANT=sr TEST=surplus_unfit_large` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
@@ -114,7 +114,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
 | The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.46 quanta (Alloc-ID 500: 994 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
 | The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 2.10 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed` |
-| The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1, among 1,023 of weight 1 | within one quantum | 0.00 quanta (Alloc-ID 1023: 1,726 surplus words against a share of 1,726.0) | `make test VARIANT=sr TEST=fairness_weight_commit` |
+| The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1 (maximum 2,000), among 1,023 of weights 1 to 16, seven in eight of them capped at 1 to 20 words | within one quantum | 0.04 quanta (Alloc-ID 1023: 1,191 surplus words against a share of 1,191.7) | `make test VARIANT=sr TEST=fairness_weight_commit` |
 | The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
 | The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | missed (known issues), none of 3 maps ends before the strobe; with the strobe moved 8,000 cycles later the map ends in cycle 39,102 (sr) and 40,909 (co) | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
