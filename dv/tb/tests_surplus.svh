@@ -276,7 +276,8 @@ task automatic test_surplus_cut();
       cut_maps, last_cuts, last, most_idle_cut, most_idle);
 
   // The first map of the population starts its rounds from a level of 0, and four fresh rounds
-  // do not reach the level of maxima nested in six groups, so it is outside the fill bound
+  // do not reach the level of maxima nested in six groups. That miss is a known issue, which
+  // surplus_level checks, so its figure is only printed here.
   $display(
       "FIGURE surplus_cut fill: %0.3f%% lowest fill of %0d overloaded maps from the second (map of frame %0d), %0d maps below %0.1f%%; not measured: the first map (%0.3f%%, its rounds start from a level of 0), %0d maps where the minimum grant plus one burst's extras (%0d words) is not below 1%% of the room for data, %0d maps whose rounds start from a level of 0, %0d maps not overloaded, %s",
       lowest, fill_maps, fill_frame, low_fills, TargetFillPercent, first_fill, small_room, limit,
