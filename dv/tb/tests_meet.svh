@@ -1003,6 +1003,266 @@ task automatic test_meet_quiet_edge();
   env.check_counters();
 endtask
 
+// Quiet windows that take a table entry freed by an earlier window, requested around a strobe
+
+typedef struct {
+  int frame;
+  int offset;
+  int words;
+} meet_window_t;
+
+// Port request posted now; returns the answer on the port, -1 with none
+task automatic meet_reuse_port(int offset, int words, output int status);
+  longint previous;
+  previous = env.quiet_port_done;
+  meet_quiet_port_post(offset, words);
+  while (env.quiet_port_done == previous) @(negedge env.vif.clk);
+  status = (env.vif.qw_rsp_valid === 1'b1) ? int'(env.vif.qw_rsp_status) : -1;
+endtask
+
+// Frames counted from `origin`, so that a test across the wrap of the frame number can compare
+// them
+function automatic int meet_reuse_frame(int origin);
+  return (env.current_frame() - origin + 65536) % 65536;
+endfunction
+
+// Frames covered by a window
+function automatic int meet_reuse_frames(int words);
+  return (words + env.cfg.frame_words - 1) / env.cfg.frame_words;
+endfunction
+
+// Last frame a window covers; it is held until that frame's strobe
+function automatic int meet_reuse_last(meet_window_t window);
+  return window.frame + window.offset + meet_reuse_frames(window.words) - 1;
+endfunction
+
+// Quiet prefix of the map of `frame` from the windows the test has had accepted
+function automatic int meet_reuse_prefix(meet_window_t windows[$], int frame);
+  int prefix = 0;
+  foreach (windows[index]) begin
+    int ahead;
+    int part;
+    ahead = frame - windows[index].frame - windows[index].offset;
+    if (ahead < 0) continue;
+    part = windows[index].words - ahead * env.cfg.frame_words;
+    if (part > int'(env.cfg.frame_words)) part = env.cfg.frame_words;
+    if (part > prefix) prefix = part;
+  end
+  return prefix;
+endfunction
+
+// The map of `frame` begins at its quiet prefix: its first burst's first record starts at the
+// prefix plus the burst's overhead, and a prefix of a whole frame leaves no record
+function automatic void meet_reuse_check_map(meet_window_t windows[$], int origin, int frame,
+                                             string label);
+  olv_map_result map;
+  int number;
+  int prefix;
+  int first;
+  int expected;
+  prefix = meet_reuse_prefix(windows, frame);
+  number = (origin + frame) % 65536;
+  map = review_map(origin + frame - 1);
+  if (map == null || map.status != 1) begin
+    env.error($sformatf("%s: map %0d did not end normally", label, number));
+    return;
+  end
+  env.check(map.predictable, $sformatf("%s: map %0d was not compared with the model", label, number
+            ));
+  if (prefix >= int'(env.cfg.frame_words)) begin
+    env.check(map.records.size() == 0, $sformatf(
+              "%s: map %0d has %0d records under a quiet prefix of the whole frame",
+              label,
+              number,
+              map.records.size()
+              ));
+    return;
+  end
+  first = -1;
+  foreach (map.records[index]) begin
+    if (first < 0 || map.records[index].start < map.records[first].start) first = index;
+  end
+  if (first < 0) begin
+    env.error($sformatf("%s: map %0d has no record, quiet prefix %0d", label, number, prefix));
+    return;
+  end
+  expected = prefix + env.live_params.overhead[map.records[first].profile] +
+      (map.records[first].ploam ? olv_pkg::PloamWords : 0);
+  env.check(map.records[first].start == expected, $sformatf(
+            "%s: map %0d begins at word %0d, expected %0d for a quiet prefix of %0d",
+            label,
+            number,
+            map.records[first].start,
+            expected,
+            prefix
+            ));
+endfunction
+
+// One round: three long-held windows and one that runs out two strobes later fill the table, and
+// the request lands `placement` cycles from the strobe `gap` frames after that release. Returns
+// whether the request was accepted into the freed entry.
+task automatic meet_reuse_round(int source, int offset, int words, int gap, int placement,
+                                int freed, int origin, ref meet_window_t windows[$],
+                                output bit reused);
+  string label;
+  int start_frame;
+  int request_frame;
+  int planned;
+  int status;
+  int last;
+  longint strobe;
+  meet_window_t window;
+
+  label = $sformatf(
+      "%s request (offset %0d, %0d words) %0d strobes after the release, cycle %0d",
+      source == 0 ? "port" : "APB",
+      offset,
+      words,
+      gap,
+      placement
+  );
+  reused = 0;
+
+  // Every earlier window has run out
+  last = 0;
+  foreach (windows[index]) begin
+    if (meet_reuse_last(windows[index]) > last) last = meet_reuse_last(windows[index]);
+  end
+  while (meet_reuse_frame(origin) < last) env.run_frames(1);
+  forever begin
+    env.wait_map_done();
+    if (meet_strobe() - env.now > 300) break;
+    env.run_frames(1);
+  end
+
+  // Fill the table
+  start_frame = meet_reuse_frame(origin);
+  for (int position = 0; position < env.cfg.quiet_depth; position++) begin
+    window.frame  = start_frame;
+    window.offset = (position == freed) ? 2 : 6;
+    window.words  = (position == freed) ? 24 : 8 + 4 * position;
+    meet_reuse_port(window.offset, window.words, status);
+    env.check(status == QuietAccepted, $sformatf(
+              "%s: window %0d of the fill answered %0d", label, position, status));
+    windows.push_back(window);
+  end
+  meet_reuse_port(3, 50, status);
+  env.check(status == QuietTableFull, $sformatf(
+            "%s: a request after the fill answered %0d, not table full", label, status));
+  env.check(meet_reuse_frame(origin) == start_frame, $sformatf(
+            "%s: the fill ran into the next frame", label));
+
+  // The request against the strobe
+  while (meet_reuse_frame(origin) < start_frame + 1 + gap) env.run_frames(1);
+  strobe = meet_strobe();
+  request_frame = start_frame + 1 + gap + (placement >= 0);
+  planned = (gap == 0 && placement < 0) ? QuietTableFull : QuietAccepted;
+  if (source == 0) begin
+    meet_until(strobe + placement - 2);
+    meet_quiet_port_post(offset, words);
+    meet_quiet_port_wait(strobe + placement, label);
+    status = (env.vif.qw_rsp_valid === 1'b1) ? int'(env.vif.qw_rsp_status) : -1;
+    env.check(env.port_quiet_expected.size() == 1 && env.port_quiet_expected[0] == planned,
+              $sformatf("%s: the model does not expect answer %0d", label, planned));
+    env.check(meet_reuse_frame(origin) == request_frame, $sformatf(
+              "%s: taken in frame %0d, planned for %0d",
+              label,
+              env.current_frame(),
+              (origin + request_frame) % 65536
+              ));
+  end else begin
+    olv_apb_item item;
+    int unsigned result;
+    meet_until(strobe + placement - 3);
+    item = meet_apb_post(RegQuietReq, offset | (words << 16));
+    meet_apb_wait(item, strobe + placement);
+    env.check(!item.pslverr, $sformatf("%s: PSLVERR", label));
+    env.check(env.apb_quiet_expected == planned, $sformatf(
+              "%s: the model expects %0d, not %0d", label, env.apb_quiet_expected, planned));
+    env.check(meet_reuse_frame(origin) == request_frame, $sformatf(
+              "%s: taken in frame %0d, planned for %0d",
+              label,
+              env.current_frame(),
+              (origin + request_frame) % 65536
+              ));
+    env.wait_cycles(6);
+    env.read(RegQuietResult, result);
+    env.check(result[2] == 0, $sformatf("%s: QUIET_RESULT still busy", label));
+    status = result[1:0];
+  end
+  env.check(status == planned, $sformatf("%s: answered %0d, expected %0d", label, status, planned));
+
+  // With the request in the freed entry the table is full again after the strobe
+  if (planned == QuietAccepted) begin
+    window.frame  = request_frame;
+    window.offset = offset;
+    window.words  = words;
+    windows.push_back(window);
+    meet_after(strobe + 4);
+    meet_reuse_port(3, 50, status);
+    env.check(status == QuietTableFull, $sformatf(
+              "%s: a request after the strobe answered %0d, not table full", label, status));
+    reused = (status == QuietTableFull);
+  end
+
+  // Every map from the fill to one frame past the last window of the round
+  last = 0;
+  foreach (windows[index]) begin
+    if (meet_reuse_last(windows[index]) > last) last = meet_reuse_last(windows[index]);
+  end
+  while (meet_reuse_frame(origin) < last) env.run_frames(1);
+  env.wait_map_done();
+  for (int frame = start_frame + 1; frame <= last + 1; frame++) begin
+    meet_reuse_check_map(windows, origin, frame, label);
+  end
+  $display("%s: %s, maps %0d to %0d checked", label,
+           planned == QuietAccepted ? "accepted" : "table full",
+           (origin + start_frame + 1) % 65536, (origin + last + 1) % 65536);
+endtask
+
+task automatic test_meet_quiet_reuse();
+  int placements[3] = '{-2, -1, 0};
+  int shapes[4][2];
+  int reached[3];
+  int rounds;
+  int origin;
+  meet_window_t windows[$];
+
+  shapes[0] = '{3, 600};
+  shapes[1] = '{7, 1000};
+  shapes[2] = '{2, env.cfg.frame_words + 450};
+  shapes[3] = '{3, (2 * env.cfg.frame_words + 350 > 65000) ? 65000 : 2 * env.cfg.frame_words + 350};
+  rounds = 0;
+  env.cfg.watchdog_cycles = (2 * 4 * 8 * 16 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  meet_base_provision();
+  for (int index = 0; index < 8; index++) env.traffic(index * 3, TrafficBacklog, 0);
+  env.run_frames(3);
+  origin = env.current_frame();
+
+  // Port and APB, each window shape, released one or two strobes before or at the strobe
+  for (int source = 0; source < 2; source++) begin
+    foreach (shapes[shape]) begin
+      for (int gap = 0; gap < 3; gap++) begin
+        foreach (placements[place]) begin
+          bit reused;
+          if (gap == 0 && place == 0) continue;
+          meet_reuse_round(source, shapes[shape][0], shapes[shape][1] + 50 * source, gap,
+                           placements[place], rounds % env.cfg.quiet_depth, origin, windows,
+                           reused);
+          if (reused && gap > 0) reached[place]++;
+          rounds++;
+        end
+      end
+    end
+  end
+  $display("requests into a freed entry in cycles -2, -1 and 0 of the strobe: %0d, %0d, %0d",
+           reached[0], reached[1], reached[2]);
+  env.check(reached[0] > 0 && reached[1] > 0 && reached[2] > 0,
+            "not every placement of a request in a freed entry was reached");
+  env.check_counters();
+endtask
+
 // Hints against the assured sweep of their target map (co build)
 
 // Hint whose handshake falls in `cycle`; call at least two cycles ahead
@@ -1616,6 +1876,7 @@ task automatic run_meet_test(string name, output bit matched);
     "meet_init_queue": test_meet_init_queue();
     "meet_ploam_edge": test_meet_ploam_edge();
     "meet_quiet_edge": test_meet_quiet_edge();
+    "meet_quiet_reuse": test_meet_quiet_reuse();
     "meet_hint_edge": if (!needs_co(name)) test_meet_hint_edge();
     "meet_deadline_stream": test_meet_deadline_stream();
     "meet_strobe_done": test_meet_strobe_done();
