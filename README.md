@@ -69,7 +69,7 @@ header for software is [sw/olv_dba_regs.h](sw/olv_dba_regs.h).
 | `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
+| `make mutants` | the 41 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
 | `make formal` | the proofs under `dv/formal/` |
 | `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
 | `make pnr` | layout of the sr build (`PNR_BUILD=co` for co) through detailed route, its checks, and the proof that the routed netlist equals the RTL |
@@ -126,7 +126,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.0% branches, 28 of 28 cover points | `make coverage` |
-| Planted faults | each killed or proved equivalent | 23 killed, 7 proved equivalent, none waived | `make mutants` |
+| Planted faults | each killed or proved equivalent | 41 rows: 34 killed, 7 proved equivalent, none waived | `make mutants` |
 
 The first row runs a commit sweep and every surplus round that the population needs. The third
 uses weight 1, no guarantee and a minimum grant of 110 words, about four times the surplus of one
@@ -262,7 +262,7 @@ this block; synthesis reports its cell count.
 | Routed and synthesized netlists equal to the RTL | proved | both proved (88 s and 76 s), without the check of clock and reset pulses as for the allocator | `make pnr BLOCK=usrx`, `make equiv BLOCK=usrx` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | clean_fec passes (4,890 checks), every control output known in the 8 cycles of reset and the 568 after | `make gate BLOCK=usrx` |
 | Line and branch coverage of the receiver's RTL | 90% | 100.0% lines, 100.0% branches (after the exclusions listed in `dv/usrx/coverage/exclusions`), 103 of 103 covergroup bins | `make coverage BLOCK=usrx` |
-| Planted faults | each killed or proved equivalent, at most two waived | 30 rows: 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
+| Planted faults | each killed or proved equivalent, at most two waived | 33 rows: 24 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=usrx` |
 
 The layout figures (`make pnr BLOCK=usrx`) are for the whole receiver at the shipped sizes, 191.6
 um square at 45% core utilisation with its three macros, after detailed route, with the macros'
