@@ -2247,6 +2247,584 @@ task automatic test_counter_saturation();
 endtask
 
 // ---------------------------------------------------------------------------
+// Mixed traffic: long bursts among faulty ones, register races and resets
+// ---------------------------------------------------------------------------
+
+// The HEC, delineation and PLOAMu counts are raised anywhere from a burst's start word to its
+// report, and the model takes them as raised when it predicts them. After a clear with a burst in
+// flight the model is therefore not exact for these counters until the next settled clear.
+function automatic bit bounded_counter(int index);
+  return index inside {CntHecCorrected, CntHecFailed, CntDelineationLosses, CntPloamReceived,
+                       CntPloamDropped};
+endfunction
+
+// Long bursts need the queue to themselves, so no burst ahead of them may wait without an event
+// or be cut short, which holds its descriptors until the long burst's own event. The end of a list
+// is kept clear too, for the list that follows it.
+function automatic void clear_queue_ahead(int last = plans.size() - 2, int count = 3);
+  for (int i = last; i >= 0 && i > last - count; i--) begin
+    if (plans[i].kind == EventNone) plans[i].kind = EventStart;
+    plans[i].late = 0;
+    plans[i].send_words = -1;
+  end
+endfunction
+
+// One plan of mixed traffic: a long burst, an undescribed event or a burst with a random fault
+function automatic usrx_plan mix_plan(bit allow_long, bit allow_undescribed);
+  usrx_plan plan;
+  int pick = $urandom_range(99, 0);
+  int timing = $urandom_range(2, 0);
+  bit fec = $urandom_range(3, 0) != 0;
+  bit ploam = $urandom_range(1, 0);
+  bit dbru = $urandom_range(1, 0);
+  int allocs, faults, extra, errors;
+
+  if (allow_long && pick < 12) begin
+    extra = $urandom_range(2 * TbConfig.desc_depth, 1);
+    plan  = long_burst(random_onu(), fec, ploam, dbru, extra, $urandom_range(30, 1));
+    case (timing)
+      0: begin
+        plan.start_after = $urandom_range(TbConfig.desc_depth - 1, 1);
+        plan.start_delay = $urandom_range(3, 1);
+      end
+      1: plan.start_delay = $urandom_range(200, 60);
+      default: ;
+    endcase
+    if ($urandom_range(3, 0) == 0) plan.kind = EventLost;
+    clear_queue_ahead();
+  end else if (allow_undescribed && pick < 20) begin
+    plan = add(env.builder.undescribed($urandom_range(40, 1)), 0);
+    if ($urandom_range(2, 0) == 0) plan.kind = EventLost;
+  end else begin
+    allocs = $urandom_range(TbConfig.desc_depth, 1);
+    plan   = env.builder.random_burst(random_onu(), fec, $urandom_range(300, allocs + 2), allocs);
+    faults = $urandom_range(99, 0);
+    case (faults)
+      1: env.builder.flip_fs_header(plan, $urandom_range(3, 1));
+      2: env.builder.wrong_onu(plan);
+      3, 4, 5:
+      foreach (plan.header_positions[j])
+      if ($urandom_range(3, 0) == 0) env.builder.flip_xgem_header(plan, j, $urandom_range(3, 1));
+      6:
+      if (plan.header_positions.size() > 0)
+        env.builder.overrun_pli(plan, $urandom_range(plan.header_positions.size() - 1, 0));
+      7, 8: foreach (plan.dbru_positions[j]) env.builder.bad_crc(plan, j);
+      default: ;
+    endcase
+    env.builder.seal(plan, faults == 9 ? $urandom() : 0);
+    if (fec && faults >= 10 && faults < 45)
+      for (int c = 0; c < env.builder.codewords(plan); c++) begin
+        errors = faults < 16 ? $urandom_range(40, 0) : $urandom_range(16, 0);
+        env.builder.symbol_errors(plan, c, errors, $urandom_range(2, 0), $urandom_range(1, 0));
+      end
+    if (!fec && faults >= 10 && faults < 16)
+      env.builder.line_bit_errors(plan, $urandom_range(3, 1));
+    case (faults)
+      90, 91: plan.kind = EventLost;
+      92: if (allow_undescribed) plan.kind = EventNone;
+      93, 94: plan.send_words = $urandom_range(plan.line.size() - 1, 1);
+      95: plan.extra_words = $urandom_range(30, 1);
+      96: if (allow_undescribed) plan.late = 1;
+      97: plan.hole_percent = 10;
+      default: ;
+    endcase
+    // A burst that holds its descriptors up to the next event must leave room for the next burst,
+    // or that one turns undescribed and holds its own in turn
+    if (plans.size() > 0 && plans[$].desc.size() + plan.desc.size() > TbConfig.desc_depth)
+      clear_queue_ahead(plans.size() - 1, 1);
+    plans.push_back(plan);
+  end
+  plan.gap = $urandom_range(19, 0) == 0 ? $urandom_range(1500, 300) :
+      $urandom_range(40, MinStartGap);
+  return plan;
+endfunction
+
+localparam int PloamIdleCycles = 100;
+localparam int MixSettleLimit = 20_000;
+
+bit mix_stop;
+bit mix_hold_ready;
+bit mix_bounded_exact = 1;
+logic [7:0] mix_irq_exact = 8'hff;
+longint mix_event_cycle = -100;
+longint mix_last_clear = -1;
+int mix_clears[2];
+int mix_w1cs[2];
+int mix_compared;
+int mix_skipped;
+
+// PLOAMu backpressure in phases, open while the registers are compared at a quiet point
+task automatic mix_ready_phases();
+  forever begin
+    env.ready_percent = mix_hold_ready ? 100 :
+        $urandom_range(3, 0) == 0 ? $urandom_range(10, 0) : $urandom_range(100, 50);
+    env.wait_cycles($urandom_range(3000, 100));
+  end
+endtask
+
+logic [7:0] mix_causes = 8'h00;
+logic [7:0] mix_mask = 8'h00;
+longint mix_cause_change = -100;
+longint mix_mask_change = -100;
+longint mix_undescribed_due[$];
+int mix_pin_checks;
+
+// Causes 0 to 4 from the ports alone: a report's causes in the cycle of its transfer, an
+// undescribed event's two cycles after it (the model's counter event tells which events were
+// undescribed). A W1C write goes first, so that a cause raised in the cycle of its write stays
+// set. The irq pin is checked against these causes while the mask holds no other and neither has
+// changed for a few cycles.
+task automatic mix_watch();
+  bit seen, write, report, irq;
+  logic [7:0] cleared, raised, previous, mask_data;
+  logic [ApbAddrW-1:0] addr;
+  usrx_report_t br;
+  forever begin
+    @(posedge clk);
+    seen = vif.phy_start || vif.phy_lost;
+    write = vif.psel && vif.penable && vif.pready && vif.pwrite;
+    addr = vif.paddr;
+    mask_data = vif.pwdata[7:0];
+    report = vif.br_valid;
+    br = vif.br;
+    irq = vif.irq;
+    #1ps;
+    if (!env.active) continue;
+    if (seen) mix_event_cycle = env.cycle;
+    foreach (env.model.raising[i])
+    if (env.model.raising[i].index == CntUndescribed &&
+        env.model.raising[i].cycle == env.cycle + UndescribedRaise)
+      mix_undescribed_due.push_back(env.cycle + UndescribedRaise);
+
+    previous = mix_causes;
+    cleared  = (write && addr == RegIrqStatus) ? mask_data : '0;
+    raised   = '0;
+    if (report) begin
+      raised[IrqHeader] = br.outcome inside {OutcomeHeaderFail, OutcomeOnuMismatch};
+      raised[IrqCwFailed] = br.cw_failed > 0;
+      raised[IrqLostMissed] = br.outcome inside {OutcomeLost, OutcomeMissed};
+      raised[IrqTruncated] = br.outcome == OutcomeTruncated;
+    end
+    while (mix_undescribed_due.size() > 0 && mix_undescribed_due[0] <= env.cycle) begin
+      void'(mix_undescribed_due.pop_front());
+      raised[IrqUndescribed] = 1;
+    end
+    mix_causes = (mix_causes & ~cleared) | raised;
+    if (mix_causes != previous) mix_cause_change = env.cycle;
+    if (write && addr == RegIrqMask) begin
+      mix_mask = mask_data;
+      mix_mask_change = env.cycle;
+    end
+
+    if ((mix_mask & 8'he0) == 0 && env.cycle - mix_cause_change > 3 &&
+        env.cycle - mix_mask_change > 3) begin
+      env.check(irq == ((mix_causes & mix_mask) != 0), $sformatf(
+                "irq %0d with causes %02x and mask %02x", irq, mix_causes, mix_mask));
+      mix_pin_checks++;
+    end
+  end
+endtask
+
+// No burst on the line, every report and PLOAMu message of the bursts before out, and no event or
+// report in the last cycles: every count and cause is then raised on both sides
+function automatic bit mix_settled();
+  return env.model.line_state != env.model.LineReceiving && env.model.exp_report.size() == 0 &&
+      env.model.exp_ploam.size() == 0 && env.seen_ploam.size() == 0 && !env.ploam_open &&
+      !vif.pl_valid && env.cycle - env.last_report_cycle > 2 && env.cycle - mix_event_cycle > 4;
+endfunction
+
+// A clear or a W1C write, racing with the traffic; whether it was settled is judged in its
+// access-phase cycle
+task automatic mix_clear();
+  env.reg_write(RegCtrl, 32'h3);
+  #1ps;
+  mix_last_clear = env.last_apb_cycle;
+  mix_bounded_exact = mix_settled();
+  mix_clears[mix_bounded_exact]++;
+endtask
+
+task automatic mix_w1c(logic [7:0] mask);
+  bit settled;
+  env.reg_write(RegIrqStatus, 32'(mask));
+  #1ps;
+  settled = mix_settled();
+  mix_irq_exact = settled ? mix_irq_exact | mask : mix_irq_exact & ~mask;
+  mix_w1cs[settled]++;
+endtask
+
+// Half the accesses are aimed at an event on the line or a descriptor taken, so that their access
+// phase falls in the cycles where the event's counts and causes are raised
+task automatic mix_aim();
+  int waited = 0;
+  if ($urandom_range(1, 0)) return;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(vif.phy_start || vif.phy_lost || (vif.desc_valid && vif.desc_ready) ||
+               (vif.phy_valid && env.model.line_state == env.model.LineExcess)) && waited < 500);
+  repeat ($urandom_range(1, 0)) @(posedge clk);
+endtask
+
+task automatic mix_agitate_once(bit clears, bit w1cs);
+  logic [7:0] mask;
+  int op;
+  env.wait_cycles($urandom_range(300, 10));
+  if (mix_stop) return;
+  op = $urandom_range(9, 0);
+  if (op < 4 && clears) begin
+    mix_aim();
+    mix_clear();
+  end else if (op < 8 && w1cs) begin
+    mix_aim();
+    mix_w1c(8'($urandom_range(255, 1)));
+  end else begin
+    // Half the masks hold causes 0 to 4 only, under which the irq pin is checked
+    mask = $urandom_range(1, 0) ? $urandom_range(31, 0) : $urandom_range(255, 0);
+    env.reg_write(RegIrqMask, 32'(mask));
+  end
+endtask
+
+// Every counter and cause against the model, except those that a racing access left open
+task automatic mix_compare(string where, bit onus);
+  logic [ApbDataW-1:0] value;
+  counter_e name;
+  int skipped = 0;
+  for (int i = 0; i < NumCounters; i++) begin
+    env.reg_read(RegCounter + ApbAddrW'(4 * i), value);
+    if (bounded_counter(i) && !mix_bounded_exact) begin
+      skipped++;
+      continue;
+    end
+    name = counter_e'(i);
+    env.check(value == 32'(env.model.counters[i]), $sformatf(
+              "%s: COUNTER[%0d] %s expected %0d, read %0d",
+              where,
+              i,
+              name.name(),
+              env.model.counters[i],
+              value
+              ));
+    mix_compared++;
+  end
+  if (skipped > 0)
+    $display(
+        "%s: %0d counters not compared, the clear at cycle %0d met a burst in flight",
+        where,
+        skipped,
+        mix_last_clear
+    );
+  mix_skipped += skipped;
+  // Causes 0 to 4 against the ports, 5 to 7 against the model where it is exact
+  env.reg_read(RegIrqStatus, value);
+  env.check(value[4:0] == mix_causes[4:0], $sformatf(
+            "%s: IRQ_STATUS causes 4:0 expected %02x, read %02x", where, mix_causes[4:0], value[4:0]
+            ));
+  env.check(((mix_causes ^ env.model.irq_causes) & mix_irq_exact & 8'h1f) == 0, $sformatf(
+            "%s: the model's causes %02x differ from those at the ports %02x",
+            where,
+            env.model.irq_causes,
+            mix_causes
+            ));
+  env.check(((value[7:5] ^ env.model.irq_causes[7:5]) & mix_irq_exact[7:5]) == 0, $sformatf(
+            "%s: IRQ_STATUS causes 7:5 expected %01x, read %01x, compared bits %01x",
+            where,
+            env.model.irq_causes[7:5],
+            value[7:5],
+            mix_irq_exact[7:5]
+            ));
+  if (mix_irq_exact[7:5] != 3'b111)
+    $display(
+        "%s: IRQ_STATUS bits 7:5 %01x not compared, their last W1C met a cause in flight",
+        where,
+        ~mix_irq_exact[7:5]
+    );
+  if (onus) foreach (env.onus_used[onu]) env.check_onu(onu);
+endtask
+
+// With the PLOAMu port open, messages still expected once it has been idle for a while and every
+// burst is parsed were dropped, as at the end of a test. Left to the drain, they would hold it to
+// its limit.
+int mix_port_idle;
+
+function automatic bit mix_ploam_decided();
+  mix_port_idle = vif.pl_valid ? 0 : mix_port_idle + 1;
+  if (mix_port_idle <= PloamIdleCycles || env.model.exp_report.size() > 0 ||
+      env.model.line_state == env.model.LineReceiving || env.seen_ploam.size() > 0 ||
+      env.ploam_open)
+    return 0;
+  while (env.model.exp_ploam.size() > 0) env.ploam_dropped(env.model.exp_ploam.pop_front());
+  return 1;
+endfunction
+
+task automatic mix_drain();
+  int waited = 0;
+  env.idle_inputs();
+  env.ready_percent = 100;
+  mix_port_idle = 0;
+  do begin
+    env.wait_cycles(1);
+    waited++;
+  end while (!mix_ploam_decided() && waited < MixSettleLimit);
+  env.drain();
+endtask
+
+// Registers while a round runs: racing accesses, a compare and a settled clear at the quiet
+// point, then racing accesses of one kind
+task automatic mix_registers(usrx_plan before_quiet, usrx_plan quiet, bit phase_w1c);
+  while (!mix_stop && !before_quiet.event_sent) mix_agitate_once(1, 1);
+
+  mix_hold_ready = 1;
+  env.ready_percent = 100;
+  mix_port_idle = 0;
+  while (!mix_stop && !quiet.event_sent && !(mix_settled() &&
+         env.cycle - env.last_output_cycle > 8 && env.cycle - env.last_word_cycle > 8 &&
+         env.cycle - mix_event_cycle > 8 && env.model.exp_status.size() == 0)) begin
+    env.wait_cycles(1);
+    void'(mix_ploam_decided());
+  end
+  env.check(!quiet.event_sent && !mix_stop, $sformatf(
+            "mixed traffic: no quiet point before the burst of frame %0d", quiet.frame));
+  if (!quiet.event_sent && !mix_stop) begin
+    mix_compare("quiet point", 0);
+    env.check(!quiet.event_sent && env.cycle - env.last_output_cycle > 8,
+              "mixed traffic: the quiet point ended before its compare");
+    mix_w1c(8'hff);
+    mix_clear();
+    env.check(mix_bounded_exact && mix_irq_exact == 8'hff,
+              "mixed traffic: the accesses at the quiet point were not settled");
+  end
+  mix_hold_ready = 0;
+
+  while (!mix_stop) mix_agitate_once(!phase_w1c, phase_w1c);
+endtask
+
+// Rounds of mixed traffic with clears, W1C writes and mask writes at random points. A quiet spell
+// halfway or later through each round, with no long burst or undescribed event near it, compares
+// the registers in mid-round.
+task automatic test_mix_long_regs(int rounds, int bursts);
+  usrx_plan before_quiet, quiet;
+  int quiet_index;
+  env.strict_queue_limits = 1;
+  env.desc_gap_max = 2;
+  fork
+    mix_watch();
+  join_none
+  for (int round = 0; round < rounds; round++) begin
+    quiet_index = $urandom_range(3 * bursts / 4, bursts / 2);
+    for (int i = 0; i < bursts; i++) begin
+      bit plain = i >= quiet_index - 1 && i <= quiet_index + TbConfig.burst_depth + 3;
+      usrx_plan plan = mix_plan(!plain, !plain);
+      // Received whole, so that the line is idle through the quiet spell
+      if (i == quiet_index - 1) begin
+        before_quiet = plan;
+        plan.send_words = -1;
+      end
+      if (i == quiet_index) begin
+        quiet = plan;
+        plan.gap = 4000;
+      end
+    end
+    clear_queue_ahead(plans.size() - 1);
+    mix_stop = 0;
+    fork
+      begin
+        fork
+          mix_ready_phases();
+          watch_descriptor_queue();
+        join_none
+        env.run(plans);
+        mix_stop = 1;
+        disable fork;
+      end
+      mix_registers(before_quiet, quiet, round % 2);
+    join
+    plans.delete();
+    mix_drain();
+    mix_compare($sformatf("end of round %0d", round), 1);
+  end
+  figure("accesses", $sformatf(
+         "%0d clears (%0d racing), %0d W1C writes (%0d racing)",
+         mix_clears[0] + mix_clears[1],
+         mix_clears[0],
+         mix_w1cs[0] + mix_w1cs[1],
+         mix_w1cs[0]
+         ));
+  figure("compares", $sformatf(
+         "%0d counter values compared, %0d left open; %0d irq pin checks",
+         mix_compared,
+         mix_skipped,
+         mix_pin_checks
+         ));
+  figure("long_events", $sformatf(
+         "%0d before the drop, %0d before the last descriptor, %0d after it, %0d lost",
+         env.long_orders[LongEventBeforeDrop],
+         env.long_orders[LongEventBeforeLast],
+         env.long_orders[LongEventAfterLast],
+         env.long_lost
+         ));
+  figure("cycles", $sformatf("%0d", env.cycle));
+  env.check(mix_clears[0] > 0 && mix_w1cs[0] > 0, "mixed traffic: no access raced the traffic");
+endtask
+
+typedef enum int {
+  MixResetMidBurst,
+  MixResetLongDrop,
+  MixResetQueued,
+  MixResetAnytime
+} mix_reset_e;
+
+int mix_resets[4];
+int mix_reset_fired[4];
+int mix_tails;
+int mix_phases[3];
+
+// What the reset meets, as the model sees it
+function automatic reset_phase_e mix_phase();
+  if (env.model.line_state == env.model.LineReceiving) return ResetReceiving;
+  if (env.model.exp_status.size() > 0 || env.model.exp_report.size() > 0 ||
+      env.model.exp_beat.size() > 0 || env.model.exp_ploam.size() > 0)
+    return ResetDraining;
+  return ResetIdle;
+endfunction
+
+// Waits for the point of a reset of the given kind; a point that never comes leaves the traffic to
+// run out, and the reset then falls between rounds
+task automatic mix_reset_point(mix_reset_e kind, usrx_plan target);
+  int count;
+  case (kind)
+    MixResetMidBurst: begin
+      while (!target.event_sent) @(posedge clk);
+      env.wait_cycles($urandom_range(target.line.size() + 40, 0));
+    end
+    MixResetLongDrop: begin
+      count = $urandom_range(target.desc.size(), TbConfig.desc_depth);
+      while (target.taken < count && !target.event_sent) @(posedge clk);
+      env.wait_cycles($urandom_range(20, 0));
+    end
+    MixResetQueued: begin
+      while (!target.pushed) @(posedge clk);
+      env.wait_cycles($urandom_range(4, 0));
+    end
+    default: env.wait_cycles($urandom_range(20_000, 1));
+  endcase
+  mix_reset_fired[kind]++;
+endtask
+
+// The descriptors of the burst that was being pushed at the reset, offered again as a burst of
+// their own with a lost event or a start of random words
+function automatic usrx_plan mix_tail(usrx_plan cut[$]);
+  usrx_plan tail;
+  foreach (cut[i])
+  if (cut[i].push && cut[i].taken > 0 && cut[i].taken < cut[i].desc.size()) begin
+    tail = new();
+    for (int j = cut[i].taken; j < cut[i].desc.size(); j++) tail.desc.push_back(cut[i].desc[j]);
+    tail.frame = cut[i].frame;
+    tail.start_time = cut[i].start_time;
+    if ($urandom_range(1, 0)) begin
+      tail.kind = EventLost;
+    end else begin
+      // Random words of the whole length, so that the burst is not left open behind its start
+      usrx_burst shape = new();
+      shape.desc = tail.desc;
+      repeat (shape.line_words()) tail.line.push_back($urandom());
+    end
+    tail.gap = $urandom_range(40, MinStartGap);
+    mix_tails++;
+    return tail;
+  end
+  return null;
+endfunction
+
+// Rounds of mixed traffic, each broken by a reset of the block alone: in mid-burst, while a long
+// burst is dropped or between its last descriptor and its event, while descriptors wait for their
+// events, or at any cycle. The traffic then resumes and is checked to the end of the round.
+task automatic test_mix_reset(int rounds);
+  usrx_plan cut[$];
+  usrx_plan target, tail;
+  mix_reset_e kind;
+  int count, target_index, extra;
+  bit fec, ploam;
+  env.strict_queue_limits = 1;
+  env.desc_gap_max = 2;
+  for (int round = 0; round < rounds; round++) begin
+    kind = mix_reset_e'(round % 4);
+    fec = $urandom_range(1, 0);
+    ploam = $urandom_range(1, 0);
+    count = $urandom_range(30, 8);
+    target_index = $urandom_range(count - 2, 1);
+    for (int i = 0; i < count; i++) begin
+      if (i == target_index && kind == MixResetLongDrop) begin
+        extra = $urandom_range(2 * TbConfig.desc_depth, 1);
+        target = long_burst(random_onu(), fec, ploam, 1, extra, $urandom_range(300, 100));
+        target.gap = $urandom_range(40, MinStartGap);
+        clear_queue_ahead();
+      end else if (i == target_index) begin
+        target = mix_plan(0, 0);
+      end else begin
+        void'(mix_plan(1, 1));
+      end
+    end
+    if (kind == MixResetMidBurst) begin
+      target.kind = EventStart;
+      target.late = 0;
+      target.send_words = -1;
+    end
+    clear_queue_ahead(plans.size() - 1);
+    mix_resets[kind]++;
+    cut = plans;
+    fork
+      begin
+        fork
+          env.run(plans);
+          mix_reset_point(kind, target);
+          watch_descriptor_queue();
+          mix_ready_phases();
+        join_any
+        disable fork;
+      end
+    join
+    plans.delete();
+    mix_phases[mix_phase()]++;
+    env.reset($urandom_range(6, 1));
+
+    tail = mix_tail(cut);
+    if (tail != null) plans.push_back(tail);
+    repeat ($urandom_range(20, 4)) void'(mix_plan(1, 1));
+    clear_queue_ahead(plans.size() - 1);
+    fork
+      begin
+        fork
+          watch_descriptor_queue();
+          mix_ready_phases();
+        join_none
+        env.run(plans);
+        disable fork;
+      end
+    join
+    plans.delete();
+    mix_drain();
+    env.check_registers();
+  end
+  figure("resets", $sformatf(
+         "%0d mid-burst, %0d in a long burst, %0d with descriptors queued, %0d at random; %0d tails",
+         mix_resets[MixResetMidBurst],
+         mix_resets[MixResetLongDrop],
+         mix_resets[MixResetQueued],
+         mix_resets[MixResetAnytime],
+         mix_tails
+         ));
+  figure("reset_phases", $sformatf(
+         "%0d while receiving, %0d while draining, %0d idle; %0d of %0d points reached",
+         mix_phases[ResetReceiving],
+         mix_phases[ResetDraining],
+         mix_phases[ResetIdle],
+         mix_reset_fired.sum(),
+         rounds
+         ));
+  figure("cycles", $sformatf("%0d", env.cycle));
+endtask
+
+// ---------------------------------------------------------------------------
 
 task automatic run_test(string name);
   case (name)
@@ -2302,6 +2880,8 @@ task automatic run_test(string name);
     "race_excess_words": test_race_excess_words();
     "race_irq_undescribed": test_race_irq_undescribed();
     "counter_saturation": test_counter_saturation();
+    "mix_long_regs": test_mix_long_regs(4, 120);
+    "mix_reset": test_mix_reset(16);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
