@@ -74,8 +74,21 @@ test was measured by that test's line of the receiver's section, run alone with
        storage kinds against a reference queue, at full rate and with a reset in mid-traffic.
    * - Some counter and race cases are tested narrowly
      - The per-ONU HEC-failure and failed-codeword counters are not driven to saturation (the
-       symbol and BIP counters are, at 12 bits in ``counter_saturation``). The race tests run with
-       the receiver otherwise idle, not under traffic.
+       symbol and BIP counters are, at 12 bits in ``counter_saturation``). The ``race_*`` tests
+       place one access against one event with the receiver otherwise idle. ``mix_long_regs``
+       places clears and W1C writes against events under traffic, but rarely one to three
+       cycles after an event, and it leaves HEC_CORRECTED, HEC_FAILED, DELINEATION_LOSSES,
+       PLOAM_RECEIVED, PLOAM_DROPPED and causes 5 to 7 uncompared after a clear or W1C that
+       falls while a burst is in flight (printed as such in its log).
+   * - The testbench's model and environment are exact for register timing only when nothing
+       is in flight
+     - The reference model raises causes 0, 1, 2 and 4 when it predicts a report rather than
+       when the report leaves the block, raises cause 3 at the event rather than two cycles
+       later, and counts PLOAMu messages when they reach the port. The environment's drain waits
+       its whole 200,000-cycle limit when a dropped PLOAMu message is not followed by a stored
+       one (so the ``random`` lines need ``+max_cycles``), and its wait for a descriptor to be
+       taken fails when a burst ahead holds its descriptors (a burst with no event, late
+       descriptors or a cut-short line). The tests work around each, so none of them fails.
    * - Two queue bounds rest on rates outside the unit
      - The per-ONU update queue assumes reports of received bursts at least three cycles apart,
        which every legal burst gives. The token queue assumes that the parser takes a token no
