@@ -691,15 +691,20 @@ package olv_model_pkg;
     // A write in a strobe's cycle is judged against the table as it was
     // before that strobe. A doomed or unsure entry may already be gone, so
     // a write that finds the table full only with them may go either way.
-    // A write for the ONU of such an entry is taken either way, merged or
-    // into the entry that its removal freed.
+    // Writes taken meanwhile may have used the entries that such removals
+    // freed, so the table can list more than ploam_depth entries. A write
+    // for the ONU of an uncertain entry is then taken either way only when
+    // the removal of that entry leaves room.
     function model_ploam_answer_e ploam_judge(int onu, bit strobe_cycle = 0);
       model_ploam_t table_seen[$];
       int certain = 0;
       if (onu >= num_onu) return PloamRefused;
       table_seen = strobe_cycle ? ploam_before_strobe : ploam_table;
       foreach (table_seen[index]) begin
-        if (table_seen[index].onu == onu) return PloamTaken;
+        if (table_seen[index].onu == onu) begin
+          if (!table_seen[index].doomed && !table_seen[index].unsure) return PloamTaken;
+          return (table_seen.size() <= ploam_depth) ? PloamTaken : PloamEither;
+        end
         if (!table_seen[index].doomed && !table_seen[index].unsure) certain++;
       end
       if (table_seen.size() < ploam_depth) return PloamTaken;
@@ -766,6 +771,7 @@ package olv_model_pkg;
     // At map_done the doomed requests are gone, and the map shows whether
     // an unsure request on a burst it carries still existed
     function void ploam_map_done(model_rec_t records[$]);
+      if (!predictable) ploam_charged_from(records);
       for (int index = ploam_table.size() - 1; index >= 0; index--) begin
         model_ploam_t entry = ploam_table[index];
         bit seen = 0;
@@ -792,6 +798,24 @@ package olv_model_pkg;
           ploam_unsure_gone++;
           abandoned = 1;
         end
+      end
+    endfunction
+
+    // A map the model could not predict may open other bursts than the
+    // model's pass did, so the PLOAMu flags it carries tell which requests
+    // were charged. A fallback map carries those charged in the fixed sweep.
+    function void ploam_charged_from(model_rec_t records[$]);
+      foreach (ploam_table[index]) begin
+        bit carried = 0;
+        if (ploam_table[index].doomed) continue;
+        foreach (records[position]) begin
+          model_tcont_conf_t conf = live_tcont[slot_of(records[position].alloc_id)];
+          if (conf.valid && conf.alloc_id == records[position].alloc_id &&
+              conf.onu == ploam_table[index].onu && records[position].ploam)
+            carried = 1;
+        end
+        ploam_table[index].charged = carried;
+        ploam_table[index].charged_fixed = carried;
       end
     endfunction
 
