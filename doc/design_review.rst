@@ -286,7 +286,8 @@ The other three were gaps in the specification, which now settles them.
        with a maximum above 0 and an assured rate or weight above 0. The table learns this from the
        fixed sweep's own T-CONT and ONU reads.
      - ``ploam_inactive``, ``ploam_no_tcont``, ``ploam_never_granted``, ``ploam_can_open``,
-       ``ploam_withdraw_timing``, ``ploam_abandon``, ``cfg_basic`` (withdrawal and opener cases)
+       ``ploam_withdraw_timing``, ``ploam_abandon``, ``ploam_churn``, ``ploam_churn_reset``,
+       ``cfg_basic`` (withdrawal and opener cases)
    * - A reset of the block alone in the pack phase left the records already taken with the
        framer, which does not see that reset, so after the next map it held 437 records against
        a count of 400, with overlapping StartTimes.
@@ -294,7 +295,8 @@ The other three were gaps in the specification, which now settles them.
      - ``map_abort`` is asserted once as the block leaves reset, in the third cycle after
        ``rst_n`` rises, whether or not a map was cut. A reset that starts again before it gives
        one, after its own release.
-     - ``reset_pack``, ``reset_twice``, ``stress_reset``, ``olv_emit`` reset-abort assertions
+     - ``reset_pack``, ``reset_twice``, ``ploam_churn_reset``, ``stress_reset``, ``olv_emit``
+       reset-abort assertions
    * - A T-CONT whose burst needs 361 extra words, with 376 words left after the fixed grants, was
        cut with a grant of 0. The rounds ended at it and every later pass's finishing round
        resumed there, so a T-CONT after it on an open burst got nothing and the room stayed idle.
