@@ -668,6 +668,10 @@ package olv_env_pkg;
                 vif.hint_ready
                 ));
         end
+        // No map_abort while rst_n is low, from the same edge on as the closed ports
+        if ((release_cycle >= 0 || now > 1) && vif.map_abort !== 1'b0) begin
+          error($sformatf("map_abort %b while rst_n is low", vif.map_abort));
+        end
         finished = apb.sample(now);
         if (vif.fs_strobe === 1'b1) begin
           downstream.strobe_taken();
@@ -677,7 +681,8 @@ package olv_env_pkg;
         return;
       end
       // The block leaves reset at the second rising edge with rst_n high and raises map_abort
-      // for the cycle that ends at the fourth
+      // for the cycle that ends at the fourth. A reset that starts again before then clears the
+      // expectation in enter_reset, so only its own release is owed the abort.
       if (in_reset) begin
         in_reset = 0;
         release_cycle = now;
@@ -864,6 +869,16 @@ package olv_env_pkg;
         downstream.collected.delete();
         if (reset_abort_due >= 0 && now == reset_abort_due) begin
           reset_abort_due = -1;
+        end else if (reset_abort_due >= 0) begin
+          error($sformatf(
+                "map_abort at edge %0d after rst_n rose, expected at edge 4 only",
+                now - release_cycle + 1
+                ));
+        end else if (!running) begin
+          error($sformatf(
+                "map_abort at edge %0d after rst_n rose, with no pass since the reset",
+                now - release_cycle + 1
+                ));
         end else if (abort_due >= 0 && now == abort_due) begin
           abort_due = -1;
         end else if (abort_optional >= 0 && now == abort_optional) begin
