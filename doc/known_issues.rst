@@ -66,10 +66,6 @@ in ``ARGS``.
        hold-off; they are constant or reset-value checks and did not fire in the random-start
        tests. The grant, stage, fixed, assured and demand checks and the reset synchronizer's
        checks are held off until a reset has taken effect.
-   * - The common testbench checks ``map_abort`` only while ``rst_n`` is high
-     - A ``map_abort`` during reset, or in the first three edges after it, is caught only by the
-       watcher of ``ploam_churn_reset`` and by the reset-abort assertions of the RTL, not in the
-       other tests that reset the block.
    * - The top-level interrupt checks read ``irq_status`` and ``irq_enable`` inside ``u_cfg``,
        and the port-open check uses the sequencer's ``init_done``
      - Nothing new is brought out for the checks, so a rename inside ``olv_cfg`` breaks them at
