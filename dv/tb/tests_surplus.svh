@@ -1198,6 +1198,172 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_nested_first": test_surplus_nested_first();
     "surplus_extras_room": test_surplus_extras_room();
     "fairness_weight_commit": test_fairness_weight_commit();
+    "surplus_passed_allowance": test_surplus_passed_allowance();
     default: matched = 0;
   endcase
+endtask
+
+// A slot passed by for want of room keeps its allowance
+//
+// Ten fixed T-CONTs on ONU 0 leave 9 or 10 words after the guarantees. Alloc-ID 5 (weight 2, on
+// the burst that the fixed Alloc-ID 4 opens on ONU 1) needs 16 of them for a record of G, so once
+// its allowance reaches G every round passes it by, while Alloc-ID 10 on ONU 0, whose assured
+// grant is already above G, takes the rest. A commit then lowers one fixed rate by 1,000 words,
+// and Alloc-ID 5 must be granted what it was owed.
+
+localparam int PassedAllocId = 5;
+localparam int PassedWeight = 2;
+localparam int PassedTakerId = 10;
+localparam int PassedFixedWords = 3884;
+localparam int PassedFreedWords = 1000;
+localparam int PassedMaps = 14;
+localparam int PassedMapsAfter = 6;
+
+// RD_DATA9 of READ_TCONT
+task automatic surplus_read_deficit(int alloc_id, output int deficit);
+  int unsigned value;
+  env.queued_read(OpReadTcont, alloc_id);
+  env.read(RegRdData0 + 4 * 9, value);
+  env.release_inputs();
+  deficit = value[olv_pkg::DeficitW-1:0];
+endtask
+
+// Sum of the quanta of the latest pass's rounds that visited the slot: all of them but a
+// finishing round that began past it
+function automatic longint surplus_quanta_visiting(int slot);
+  longint quanta = 0;
+  for (int round = 1; round <= env.model.rounds_run(); round++) begin
+    if (round == 1 && env.model.finishing_round() && env.model.start_pointer() > slot) continue;
+    quanta += env.model.round_quantum(round);
+  end
+  return quanta;
+endfunction
+
+task automatic test_surplus_passed_allowance();
+  longint deficit_limit = (longint'(1) << olv_pkg::DeficitW) - 1;
+  int min_grant;
+  int kept;
+  int passed_by = 0;
+  int freed_words = -1;
+  int freed_kept = 0;
+  int freed_frame = -1;
+  env.cfg.watchdog_cycles = (PassedMaps + PassedMapsAfter + 16) * longint'(env.cfg.frame_words);
+  env.start();
+  env.profile_set(0, 4);
+  env.onu_set(0, 0, 1);
+  env.onu_set(1, 0, 1);
+  for (int alloc_id = 200; alloc_id < 210; alloc_id++)
+    env.tcont_set(alloc_id, 0, SourceFixed, PassedFixedWords << 8, 0, PassedFixedWords, 0);
+  env.tcont_set(PassedTakerId, 0, SourceReport, 0, 20 << 8, WordMax, 1);
+  env.traffic(PassedTakerId, TrafficBacklog, 0);
+  env.tcont_set(4, 1, SourceFixed, 1 << 8, 0, 1, 0);
+  env.tcont_set(PassedAllocId, 1, SourceReport, 0, 0, WordMax, PassedWeight);
+  env.traffic(PassedAllocId, TrafficBacklog, 0);
+  env.commit();
+
+  // Both reports in
+  env.run_frames(8);
+  min_grant = env.model.live_min_grant();
+  env.wait_map_done();
+  kept = env.model.deficit_of(PassedAllocId);
+  env.run_frames(1);
+
+  for (int index = 0; index < PassedMaps + PassedMapsAfter; index++) begin
+    int data[int];
+    int words;
+    int deficit;
+    int model_deficit;
+    int demand;
+    int frame;
+    longint expected;
+    string label;
+    env.wait_map_done();
+    frame = env.frames_seen;
+    label = $sformatf("surplus_passed_allowance: map of frame %0d", env.open_map.frame);
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable) begin
+      env.error($sformatf("%s did not end normally or was not predicted", label));
+      env.run_frames(1);
+      continue;
+    end
+    target_data_of(env.open_map, data);
+    words = data.exists(PassedAllocId) ? data[PassedAllocId] : 0;
+    surplus_read_deficit(PassedAllocId, deficit);
+    model_deficit = env.model.deficit_of(PassedAllocId);
+    demand = env.model.demand_for_invariant(PassedAllocId);
+
+    // Short of room: every visit grants nothing and leaves the allowance d + w * Q
+    if (index < PassedMaps) begin
+      expected = kept + PassedWeight * surplus_quanta_visiting(PassedAllocId);
+      if (expected > deficit_limit) expected = deficit_limit;
+      env.check(words == 0 && env.model.surplus_words(PassedAllocId) == 0, $sformatf(
+                "%s: Alloc-ID %0d granted %0d words with no room for a record of G",
+                label,
+                PassedAllocId,
+                words
+                ));
+      env.check(deficit == expected && model_deficit == expected, $sformatf(
+                "%s: Alloc-ID %0d deficit %0d (model %0d), expected %0d from %0d and the quanta",
+                label,
+                PassedAllocId,
+                deficit,
+                model_deficit,
+                expected,
+                kept
+                ));
+
+      // Its last visit passed it by when its candidate there passes the minimum-grant test
+      if (expected > kept && expected / 256 >= min_grant && demand >= min_grant) passed_by++;
+    end else if (freed_frame < 0) begin
+      freed_words = words;
+      freed_kept  = kept;
+      freed_frame = env.open_map.frame;
+      env.check(words >= kept / 256, $sformatf(
+                "%s: Alloc-ID %0d granted %0d words after keeping an allowance of %0d words",
+                label,
+                PassedAllocId,
+                words,
+                kept / 256
+                ));
+    end
+    env.check_tcont(PassedAllocId);
+    env.check_tcont(PassedTakerId);
+    surplus_check_registers(label);
+    if (env.verbose)
+      $display(
+          "%s: Alloc-ID %0d %0d words, deficit %0d from %0d, %0d rounds, QUANTUM %0d",
+          label,
+          PassedAllocId,
+          words,
+          deficit,
+          kept,
+          env.model.rounds_run(),
+          env.model.quantum()
+      );
+    kept = model_deficit;
+    env.check(env.frames_seen == frame, $sformatf("%s: read back after the next strobe", label));
+
+    // Room frees in the next map
+    if (index == PassedMaps - 1) begin
+      env.tcont_set(200, 0, SourceFixed, (PassedFixedWords - PassedFreedWords) << 8, 0,
+                    PassedFixedWords, 0);
+      env.commit();
+    end
+    env.run_frames(1);
+  end
+
+  $display(
+      "FIGURE surplus_passed_allowance: Alloc-ID %0d passed by in %0d of %0d maps, kept an allowance of %0d words, granted %0d words in the map of frame %0d with %0d words freed",
+      PassedAllocId, passed_by, PassedMaps, freed_kept / 256, freed_words, freed_frame,
+      PassedFreedWords);
+  env.check(passed_by >= PassedMaps - 2, $sformatf(
+            "surplus_passed_allowance: Alloc-ID %0d was passed by in only %0d of %0d maps",
+            PassedAllocId,
+            passed_by,
+            PassedMaps
+            ));
+  env.check(freed_kept / 256 >= 4 * min_grant, $sformatf(
+            "surplus_passed_allowance: Alloc-ID %0d kept an allowance of only %0d words",
+            PassedAllocId,
+            freed_kept / 256
+            ));
 endtask
