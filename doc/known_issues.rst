@@ -137,14 +137,12 @@ in ``ARGS``.
      - Synthesis restructures the whole flattened netlist, so two changes that each meet both
        targets can miss one together. Further cells could come from the two-entry join queue and
        the sweep's offer and write-back registers, the largest register groups.
-   * - Nine planted faults are caught only by the RTL's own assertions (M07, M21, M34, M40, M42,
-       M43, M45, M49 and M53 of the planted-fault table)
+   * - Eight planted faults are caught only by the RTL's own assertions (M07, M21, M34, M40, M42,
+       M43, M45 and M49 of the planted-fault table)
      - The testbench's checks at the ports pass under each of them, so a fault of the same kind
-       in a netlist, where the assertions are absent, would go unseen by these tests. M53 gives a
-       passed-by slot its old deficit in place of its allowance in ``surplus_unfit``, whose
-       strobe in every frame may let the model take deficits back from the block; that was not
-       looked into further. The sweep's wrong resume-pointer move (M54) is caught only by the
-       sweep unit test, not by the full-size surplus tests.
+       in a netlist, where the assertions are absent, would go unseen by these tests. The
+       sweep's wrong resume-pointer move (M54) is caught only by the sweep unit test, not by the
+       full-size surplus tests.
    * - The third entry of the sweep's counted-flag history is reached by no test
      - The entry count follows from the pipeline bound. With two entries no test fails, with one
        the flag assertion and the sweep unit test catch the wrong E.
