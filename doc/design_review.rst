@@ -305,7 +305,8 @@ The other three were gaps in the specification, which now settles them.
      - A slot whose least passing record does not fit in the room left is passed by: it keeps its
        allowance, the resume pointer stays, the round goes on, and the slot sits out the next
        round's W, n and E. A cut always grants the rest of the room.
-     - ``surplus_unfit``, ``surplus_unfit_large``, ``sweep_tight`` unit test
+     - ``surplus_unfit``, ``surplus_unfit_large``, ``surplus_passed_allowance``, ``sweep_tight``
+       unit test
    * - A T-CONT of weight 4 with a maximum of 17 and a share of 15.4 words a frame (G = 16) took
        its maximum every second frame, which cleared its deficit, and gathered none of the later
        rounds' quanta in the frames it reached its maximum: 544 words against a share of 987
