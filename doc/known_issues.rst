@@ -43,9 +43,10 @@ in ``ARGS``.
    * - A quiet window held while ``fs_frame`` skips numbers ages by one frame per strobe
      - The specification describes contiguous frame numbers only. The reference model drops a
        window whose frames have passed at once, so the two could differ after a skip.
-   * - ``make coverage`` takes about 7.5 minutes on 8 cores
+   * - ``make coverage`` takes about 13 minutes in CI
      - Most of it is compiling the testbench, whose test sequences become very large functions.
-       The run is in CI, whose whole run (``.ci/run``) took 16.5 minutes.
+       In the whole CI run (``.ci/run``, 1,475 s) it took 790 s, beside the receiver's chain and
+       both blocks' proofs.
    * - Overload fill at small size with quiet windows is checked where the specification states
        no bound
      - At 4,000-word frames a minimum grant plus one burst's extras is more than 1% of a frame's
