@@ -93,6 +93,7 @@ module tb;
   `include "tests_surplus.svh"
   `include "tests_traffic.svh"
   `include "tests_defects.svh"
+  `include "tests_floods.svh"
 
   initial begin
     string name;
@@ -113,6 +114,7 @@ module tb;
     if (!matched) run_surplus_test(name, matched);
     if (!matched) run_traffic_test(name, matched);
     if (!matched) run_defect_test(name, matched);
+    if (!matched) run_flood_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
