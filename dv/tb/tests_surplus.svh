@@ -787,6 +787,171 @@ task automatic test_fairness_near_grant();
   end
 endtask
 
+// Surplus of every T-CONT over `frames` overloaded short frames against its max-min fair share.
+// Like target_fairness_run, except that the guaranteed words of each map are the model's fixed
+// and assured grants of that pass, because rates with a fraction grant a varying number of whole
+// words. The share of a map is the water filling of the words it leaves for data less every
+// guaranteed word, with caps of the maximum less the guaranteed words (every T-CONT is
+// backlogged). The worst distances of T-CONTs whose share is at least G a frame, and of those
+// below it, come back apart.
+task automatic surplus_fairness_short(string figure, int frames, int weights[int], int maxima[int],
+                                      int strobe_low, int strobe_high, output real worst_at_grant,
+                                      output real worst_below_grant, output real lowest_fill);
+  int count = env.cfg.num_tcont;
+  longint measured[int];
+  real share[int];
+  int largest = 0;
+  int short_maps = 0;
+  int no_room = 0;
+  int worst_alloc_id[2] = '{-1, -1};
+  real worst[2] = '{0.0, 0.0};
+  real worst_words[2] = '{0.0, 0.0};
+  string kind[2] = '{"share of G or more", "share below G"};
+  lowest_fill = 100.0;
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    measured[alloc_id] = 0;
+    share[alloc_id] = 0.0;
+  end
+
+  for (int frame = 0; frame < frames; frame++) begin
+    int data[int];
+    int caps[int];
+    real shares[int];
+    int room;
+    longint total_caps = 0;
+    env.wait_map_done();
+    if (env.open_map.done_cycle < 0 || env.open_map.status != 1 || !env.open_map.predictable) begin
+      env.error($sformatf("%s: map of frame %0d did not end normally", figure, env.open_map.frame));
+      surplus_short_frame(strobe_low, strobe_high);
+      continue;
+    end
+    if (env.model.largest_quantum() > largest) largest = env.model.largest_quantum();
+    if (!target_has_room(env.open_map)) no_room++;
+    else if (target_fill(env.open_map) < lowest_fill) lowest_fill = target_fill(env.open_map);
+
+    // Room and caps of this map, net of the guarantees
+    room = target_available(env.open_map);
+    target_data_of(env.open_map, data);
+    for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+      int guaranteed = env.model.guaranteed_words(alloc_id);
+      int cap = maxima[alloc_id] - guaranteed;
+      caps[alloc_id] = (cap > 0) ? cap : 0;
+      total_caps += caps[alloc_id];
+      room -= guaranteed;
+      if (!data.exists(alloc_id)) data[alloc_id] = 0;
+      measured[alloc_id] += data[alloc_id] - guaranteed;
+    end
+    if (total_caps <= room) short_maps++;
+    target_water_fill(caps, weights, room, shares);
+    foreach (shares[alloc_id]) share[alloc_id] += shares[alloc_id];
+    surplus_short_frame(strobe_low, strobe_high);
+  end
+
+  target_fair_measured = measured;
+  target_fair_share = share;
+  target_fair_no_room = no_room;
+  target_fair_quanta.delete();
+  foreach (measured[alloc_id]) begin
+    real words = (measured[alloc_id] > share[alloc_id]) ? measured[alloc_id] - share[alloc_id] :
+        share[alloc_id] - measured[alloc_id];
+    real quanta = (largest > 0) ? words / target_quantum_words(weights[alloc_id], largest) : 0.0;
+    int below = (share[alloc_id] < real'(frames) * env.live_params.min_grant) ? 1 : 0;
+    target_fair_quanta[alloc_id] = quanta;
+    if (quanta > worst[below]) begin
+      worst[below] = quanta;
+      worst_words[below] = words;
+      worst_alloc_id[below] = alloc_id;
+    end
+  end
+  worst_at_grant = worst[0];
+  worst_below_grant = worst[1];
+
+  for (int below = 0; below < 2; below++) begin
+    int alloc_id = worst_alloc_id[below];
+    if (alloc_id < 0) continue;
+    $display(
+        "FIGURE %s, %s: %0.2f quanta from the max-min fair share at worst (Alloc-ID %0d, weight %0d, maximum %0d, share %0.1f words a frame, %0d surplus words against %0.1f, %0.1f words from it, one quantum %0.1f words, largest round quantum %0d/256 words from the model's rounds, %0d maps)",
+        figure, kind[below], worst[below], alloc_id, weights[alloc_id], maxima[alloc_id],
+        share[alloc_id] / frames, measured[alloc_id], share[alloc_id], worst_words[below],
+        target_quantum_words(weights[alloc_id], largest), largest, frames);
+  end
+  $display("FIGURE %s fill: %0.3f%% lowest fill of the %0d maps measured (%s)", figure,
+           lowest_fill, frames, target_no_room_text(no_room));
+  env.check(largest > 0, $sformatf("%s: no surplus round in overload", figure));
+  env.check(no_room < frames, $sformatf("%s: no map with room for data was measured", figure));
+  env.check(short_maps == 0, $sformatf(
+            "%s: %0d of the %0d maps had room for every cap, so they were not overloaded",
+            figure,
+            short_maps,
+            frames
+            ));
+  for (int below = 0; below < 2; below++) begin
+    env.check(worst[below] <= TargetFairnessQuanta, $sformatf(
+              "%s: Alloc-ID %0d (%s) is %0.2f quanta from its max-min fair share, target %0.1f",
+              figure,
+              worst_alloc_id[below],
+              kind[below],
+              worst[below],
+              TargetFairnessQuanta
+              ));
+  end
+endtask
+
+// Weights 1 to 16, 40% of the maxima between 4 and 40 words, about one T-CONT in seven with an
+// assured rate below 10 words and one in thirteen with a fixed rate below 4 words, overheads of
+// 20 to 60 words and short frames that end 300 to 1,500 cycles after map_done. Every T-CONT
+// reports its backlog at once, and the 64 maps from the second with demand are measured.
+task automatic test_fairness_rates_mixed();
+  int weights[int];
+  int maxima[int];
+  int alloc_ids[$];
+  int count = env.cfg.num_tcont;
+  int assured_count = 0;
+  int fixed_count = 0;
+  int capped_count = 0;
+  real worst_at_grant;
+  real worst_below_grant;
+  real lowest_fill;
+  env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++)
+    env.profile_set(profile, $urandom_range(60, 20));
+  for (int onu = 0; onu < env.cfg.num_onu; onu++)
+    env.onu_set(onu, $urandom_range(env.cfg.num_profile - 1, 0), 1);
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    int fixed_rate = 0;
+    int assured_rate = 0;
+    weights[alloc_id] = $urandom_range(16, 1);
+    maxima[alloc_id]  = ($urandom_range(99, 0) < 40) ? $urandom_range(40, 4) : WordMax;
+    if ($urandom_range(6, 0) == 0) assured_rate = $urandom_range(10 * 256 - 1, 1);
+    if ($urandom_range(12, 0) == 0) fixed_rate = $urandom_range(4 * 256 - 1, 1);
+    if (assured_rate > 0) assured_count++;
+    if (fixed_rate > 0) fixed_count++;
+    if (maxima[alloc_id] < WordMax) capped_count++;
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, fixed_rate, assured_rate,
+                  maxima[alloc_id], weights[alloc_id]);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+    alloc_ids.push_back(alloc_id);
+  end
+  surplus_mute(alloc_ids);
+  env.commit();
+  $display(
+      "fairness_rates_mixed: %0d T-CONTs, %0d capped, %0d with an assured rate, %0d with a fixed rate, overheads %0d, %0d, %0d and %0d",
+      count, capped_count, assured_count, fixed_count, env.shadow_params.overhead[0],
+      env.shadow_params.overhead[1], env.shadow_params.overhead[2], env.shadow_params.overhead[3]);
+
+  // Backlog reports in the frame after the commit, then the first map with demand
+  surplus_short_frame(300, 1500);
+  foreach (alloc_ids[index])
+    env.inject_status(alloc_ids[index], env.current_frame(), 1, TargetBacklogBufocc, 0, 0,
+                      1 + index);
+  surplus_short_frame(300, 1500);
+  surplus_short_frame(300, 1500);
+
+  surplus_fairness_short("fairness_rates_mixed", 64, weights, maxima, 300, 1500, worst_at_grant,
+                         worst_below_grant, lowest_fill);
+endtask
+
 // Weight 1 everywhere, Alloc-IDs s + 1,024 k, one in five with a fixed rate below 4 words or an
 // assured rate below 10 words, and short frames: every map from the second fills at least 99%
 task automatic test_overload_steady();
@@ -955,13 +1120,16 @@ task automatic test_surplus_example();
 endtask
 
 // Lowest fill of the overloaded maps among `maps` maps from the next one, the number of them
-// below the fill target and the number of maps with no room for data
-task automatic surplus_fill_run(string label, int maps, output real lowest, output int low_maps,
-                                output int lowest_frame, output int no_room);
+// below the fill target and the number of maps with no room for data. With strobe_high above 0
+// the frames are short (see surplus_short_frame), so the T-CONTs must be muted.
+task automatic surplus_fill_run(string label, int maps, int strobe_low, int strobe_high,
+                                output real lowest, output int low_maps, output int lowest_frame,
+                                output int no_room, output int measured);
   lowest = 100.0;
   low_maps = 0;
   lowest_frame = -1;
   no_room = 0;
+  measured = 0;
   for (int index = 0; index < maps; index++) begin
     real fill;
     env.wait_map_done();
@@ -981,13 +1149,19 @@ task automatic surplus_fill_run(string label, int maps, output real lowest, outp
             env.model.finishing_round() ? " with a finishing round" : "",
             env.model.quantum()
         );
-      if (fill < TargetFillPercent) low_maps++;
+      measured++;
+      if (fill < TargetFillPercent) begin
+        low_maps++;
+        $display("%s: map %0d of %0d (frame %0d) fills %0.3f%%", label, index + 1, maps,
+                 env.open_map.frame, fill);
+      end
       if (lowest_frame < 0 || fill < lowest) begin
         lowest = fill;
         lowest_frame = env.open_map.frame;
       end
     end
-    env.run_frames(1);
+    if (strobe_high > 0) surplus_short_frame(strobe_low, strobe_high);
+    else env.run_frames(1);
   end
   env.check(lowest_frame >= 0, $sformatf(
             "%s: no overloaded map with room for data was measured", label));
@@ -995,15 +1169,21 @@ endtask
 
 // A fair level below the minimum grant: 1,024 weight-1 T-CONTs, overhead 20 and G = 64, so each
 // is owed about 32 words a frame and is held most frames. G plus one burst's extras (85 words) is
-// far below 1% of the room, so every overloaded map must fill at least 99%.
+// far below 1% of the room, so every overloaded map must fill at least 99%. With +short the
+// framer strobes 500 to 2,000 cycles after each map_done, and every overloaded map of the 110
+// from the commit is measured.
 task automatic test_surplus_held_level();
   int weights[int];
   int maxima[int];
+  int alloc_ids[$];
+  bit short = $test$plusargs("short");
+  int maps = short ? 110 : 120;
   int low_maps;
   int lowest_frame;
   int no_room;
+  int measured;
   real lowest;
-  env.cfg.watchdog_cycles = (120 + 24) * longint'(env.cfg.frame_words);
+  env.cfg.watchdog_cycles = (maps + 24) * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
   env.param_set(ParamMinGrant, 64);
@@ -1011,13 +1191,22 @@ task automatic test_surplus_held_level();
   for (int alloc_id = 0; alloc_id < env.cfg.num_tcont; alloc_id++) begin
     weights[alloc_id] = 1;
     maxima[alloc_id]  = WordMax;
+    alloc_ids.push_back(alloc_id);
   end
+  if (short) surplus_mute(alloc_ids);
   surplus_provision(weights, maxima);
-  env.run_frames(8);
-  surplus_fill_run("surplus_held_level", 120, lowest, low_maps, lowest_frame, no_room);
+  if (short) begin
+    surplus_fill_run("surplus_held_level short", maps, 500, 2000, lowest, low_maps, lowest_frame,
+                     no_room, measured);
+  end else begin
+    env.run_frames(8);
+    surplus_fill_run("surplus_held_level", maps, 0, 0, lowest, low_maps, lowest_frame, no_room,
+                     measured);
+  end
   $display(
-      "FIGURE surplus_held_level: %0.3f%% lowest fill of the overloaded maps among 120 (map of frame %0d, %s), %0d maps below %0.1f%%, G = 64",
-      lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
+      "FIGURE surplus_held_level%s: %0.3f%% lowest fill of the %0d overloaded maps among %0d (map of frame %0d, %s), %0d maps below %0.1f%%, G = 64",
+      short ? " short" : "", lowest, measured, maps, lowest_frame, target_no_room_text(no_room),
+      low_maps, TargetFillPercent);
   env.check(lowest >= TargetFillPercent, $sformatf(
             "surplus_held_level: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
             lowest,
@@ -1038,6 +1227,7 @@ task automatic test_surplus_nested_first();
   int low_maps;
   int lowest_frame;
   int no_room;
+  int measured;
   real lowest;
   env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
   env.start();
@@ -1051,7 +1241,8 @@ task automatic test_surplus_nested_first();
     if (alloc_id < bounds[group] * env.cfg.num_tcont / 1024) maxima[alloc_id] = levels[group];
   end
   surplus_provision(weights, maxima);
-  surplus_fill_run("surplus_nested_first", 16, lowest, low_maps, lowest_frame, no_room);
+  surplus_fill_run("surplus_nested_first", 16, 0, 0, lowest, low_maps, lowest_frame, no_room,
+                   measured);
   $display(
       "FIGURE surplus_nested_first: %0.3f%% lowest fill of the overloaded maps among the first 16 after the commit (map of frame %0d, %s), %0d maps below %0.1f%%",
       lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
@@ -1059,13 +1250,19 @@ task automatic test_surplus_nested_first();
 endtask
 
 // One burst's extras (360 words) below 1% of the frame but far above 1% of the room left for
-// data: 100 capped T-CONTs on ONUs of overhead 359, and 4 unlimited ones on ONUs of their own
+// data: 100 capped T-CONTs on ONUs of overhead 359, and 4 unlimited ones on ONUs of their own.
+// With +short the framer strobes 500 to 2,000 cycles after each map_done, and every overloaded
+// map of the 26 from the commit is measured.
 task automatic test_surplus_extras_room();
-  int  low_maps;
-  int  lowest_frame;
-  int  no_room;
+  int alloc_ids[$];
+  bit short = $test$plusargs("short");
+  int maps = short ? 26 : 24;
+  int low_maps;
+  int lowest_frame;
+  int no_room;
+  int measured;
   real lowest;
-  env.cfg.watchdog_cycles = 40 * longint'(env.cfg.frame_words);
+  env.cfg.watchdog_cycles = (maps + 16) * longint'(env.cfg.frame_words);
   env.start();
   target_first_watch();
   for (int profile = 0; profile < env.cfg.num_profile; profile++) env.profile_set(profile, 359);
@@ -1074,13 +1271,22 @@ task automatic test_surplus_extras_room();
     env.tcont_set(alloc_id, alloc_id, SourceReport, 0, 0,
                   (alloc_id < 99) ? 25 : (alloc_id == 99) ? 35 : WordMax, 1);
     env.traffic(alloc_id, TrafficBacklog, 0);
+    alloc_ids.push_back(alloc_id);
   end
+  if (short) surplus_mute(alloc_ids);
   env.commit();
-  env.run_frames(8);
-  surplus_fill_run("surplus_extras_room", 24, lowest, low_maps, lowest_frame, no_room);
+  if (short) begin
+    surplus_fill_run("surplus_extras_room short", maps, 500, 2000, lowest, low_maps, lowest_frame,
+                     no_room, measured);
+  end else begin
+    env.run_frames(8);
+    surplus_fill_run("surplus_extras_room", maps, 0, 0, lowest, low_maps, lowest_frame, no_room,
+                     measured);
+  end
   $display(
-      "FIGURE surplus_extras_room: %0.3f%% lowest fill of the overloaded maps among 24 (map of frame %0d, %s), %0d maps below %0.1f%%, one burst's extras 360 words",
-      lowest, lowest_frame, target_no_room_text(no_room), low_maps, TargetFillPercent);
+      "FIGURE surplus_extras_room%s: %0.3f%% lowest fill of the %0d overloaded maps among %0d (map of frame %0d, %s), %0d maps below %0.1f%%, one burst's extras 360 words",
+      short ? " short" : "", lowest, measured, maps, lowest_frame, target_no_room_text(no_room),
+      low_maps, TargetFillPercent);
   env.check(lowest >= TargetFillPercent, $sformatf(
             "surplus_extras_room: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
             lowest,
@@ -1192,6 +1398,7 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_unfit": test_surplus_unfit();
     "surplus_unfit_large": test_surplus_unfit_large();
     "fairness_near_grant": test_fairness_near_grant();
+    "fairness_rates_mixed": test_fairness_rates_mixed();
     "overload_steady": test_overload_steady();
     "surplus_example": test_surplus_example();
     "surplus_held_level": test_surplus_held_level();
