@@ -8,6 +8,10 @@ SIM       ?= poppy
 define_sr :=
 define_co := -D OLV_BUILD_CO
 
+# Synthesis effort of each block
+SYNTH_EFFORT_dba  := high
+SYNTH_EFFORT_usrx := medium
+
 # The macro models are read as trusted text and stay black boxes
 MACRO_BOXES := $(foreach macro,$(MACROS),--ours rtl/macros/$(macro).sv --blackbox $(macro))
 
@@ -35,7 +39,7 @@ synth: lists
 	@for build in $(BUILDS); do \
 	  mkdir -p $(BUILD)/synth/$$build; \
 	  case $$build in co) define=OLV_BUILD_CO;; *) define=;; esac; \
-	  gatesyn tools/synth.tcl $(TOP) $(SYN_LIST) $(SDC) $(BUILD)/synth/$$build \
+	  SYNTH_EFFORT=$(SYNTH_EFFORT_$(BLOCK)) gatesyn tools/synth.tcl $(TOP) $(SYN_LIST) $(SDC) $(BUILD)/synth/$$build \
 	    $(LIB_DIR) '$(MACROS)' "$$define" $(JOBS) > $(BUILD)/synth/$$build/synth.log 2>&1 \
 	    || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
 	  echo "synth $$build:"; \

@@ -52,11 +52,17 @@ read_sdc $sdc
 # Aim 3% inside the period: area recovery otherwise spends every spare picosecond, and the
 # estimate behind the reported slack differs from the optimizer's own by up to about 100 ps
 set_layout_estimate -figures {aim 0.97}
+# Effort per block from the make include; the allocator's high effort keeps it under its cell
+# limit, the receiver stays at the default it was signed off with
+set effort medium
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  set effort $::env(SYNTH_EFFORT)
+}
 if {$stages_dir eq ""} {
-  synthesize
+  synthesize -effort $effort
 } else {
   # Inner stages guide the equivalence proof and leave the netlist as it is
-  synthesize -stages $stages_dir
+  synthesize -effort $effort -stages $stages_dir
 }
 
 write_netlist $out_dir/$top.v
