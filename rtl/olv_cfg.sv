@@ -293,6 +293,7 @@ module olv_cfg
   // Events
   events_t                   events_all;
   logic    [NumCounters-1:0] event_pulse;
+  logic    [        WordW:0] quiet_sum;
 
   assign events_all = events_rpt | events_hint | events_sweep | events_pk | events_emit;
 
@@ -304,7 +305,7 @@ module olv_cfg
     event_pulse[EvDropLate]      = events_all.drop_late;
     event_pulse[EvHintReject]    = events_all.hint_reject;
     event_pulse[EvHintDrop]      = events_all.hint_drop;
-    event_pulse[EvQuietReject]   = events_all.quiet_reject;
+    event_pulse[EvQuietReject]   = (events_all.quiet_reject != '0);
     event_pulse[EvShortfall]     = events_all.shortfall;
     event_pulse[EvDeadlineMiss]  = events_all.deadline_miss;
     event_pulse[EvFallback]      = events_all.fallback;
@@ -312,14 +313,20 @@ module olv_cfg
     event_pulse[EvCmdRefused]    = cmd_refused;
   end
 
-  // Counters; an event in the cycle of a clearing write counts after the clear
+  // QUIET_REJECT adds up to two rejections a cycle and saturates on the carry
+  assign quiet_sum = {1'b0, counter[EvQuietReject]} + (WordW + 1)'(events_all.quiet_reject);
+
+  // Counters; the events in the cycle of a clearing write count after the clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter <= '0;
     end else begin
       for (int unsigned index = 0; index < NumCounters; index++) begin
         if (write && counter_hit && (32'(word_index) == index)) begin
-          counter[index] <= WordW'(event_pulse[index]);
+          counter[index] <= (index == EvQuietReject) ? WordW'(events_all.quiet_reject) :
+              WordW'(event_pulse[index]);
+        end else if (index == EvQuietReject) begin
+          counter[index] <= quiet_sum[WordW] ? '1 : quiet_sum[WordW-1:0];
         end else if (event_pulse[index] && (counter[index] != '1)) begin
           counter[index] <= counter[index] + WordW'(1);
         end
@@ -502,6 +509,22 @@ module olv_cfg
   olv_cfg_irq_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
       (irq_status & irq_enable) != '0
+  ));
+
+  olv_cfg_quiet_reject_two_a :
+  assert property (@(posedge clk) disable iff (!rst_n) events_all.quiet_reject <= 2'd2);
+
+  // Counts are merged by OR, so only the packer may send quiet rejections
+  olv_cfg_quiet_reject_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_rpt.quiet_reject == '0 && events_hint.quiet_reject == '0 &&
+      events_sweep.quiet_reject == '0 && events_emit.quiet_reject == '0);
+
+  olv_cfg_quiet_reject_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write && counter_hit && 32'(word_index) == EvQuietReject) |=>
+      counter[EvQuietReject] == $past(
+      sat_word(32'(counter[EvQuietReject]) + 32'(events_all.quiet_reject))
   ));
 `endif
 

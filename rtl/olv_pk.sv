@@ -146,7 +146,7 @@ module olv_pk
   endfunction
 
   // Quiet windows
-  logic quiet_reject;
+  logic [QuietRejectW-1:0] quiet_reject;
 
   olv_pk_quiet #(
       .Config(Config)

@@ -32,8 +32,8 @@ module olv_pk_quiet
     output logic          apb_qw_done,
     output quiet_status_e apb_qw_status,
 
-    output logic [WordW-1:0] prefix,
-    output logic             reject
+    output logic [       WordW-1:0] prefix,
+    output logic [QuietRejectW-1:0] reject
 );
 
   localparam int unsigned Depth = Config.quiet_depth;
@@ -269,20 +269,18 @@ module olv_pk_quiet
   assign apb_qw_done   = apb_held;
   assign apb_qw_status = apb_status;
 
-  // Rejections, at most two in a cycle, leave one pulse a cycle
-  logic [1:0] reject_count;
-  logic [2:0] reject_sum;
+  // Rejections of the cycle, counted a cycle later
+  logic port_reject;
+  logic apb_reject;
 
-  assign reject_sum = 3'(reject_count) + 3'(port_held && port_status != QuietAccepted) +
-      3'(apb_held && apb_status != QuietAccepted);
+  assign port_reject = port_held && port_status != QuietAccepted;
+  assign apb_reject  = apb_held && apb_status != QuietAccepted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reject_count <= '0;
-      reject <= 1'b0;
+      reject <= '0;
     end else begin
-      reject <= (reject_sum != '0);
-      reject_count <= (reject_sum != '0) ? 2'(reject_sum - 3'd1) : '0;
+      reject <= QuietRejectW'(port_reject) + QuietRejectW'(apb_reject);
     end
   end
 
@@ -298,8 +296,12 @@ module olv_pk_quiet
   assert property (@(posedge clk) disable iff (!rst_n)
       ((port_slot | apb_slot) & ~free) == '0 && (port_slot & apb_slot) == '0);
 
-  olv_pk_quiet_reject_backlog_a :
-  assert property (@(posedge clk) disable iff (!rst_n) reject_sum <= 3'd3);
+  // Every answer other than accepted is counted, two in a cycle when both sources are refused
+  olv_pk_quiet_reject_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(reject) == $past(
+      32'(qw_rsp_valid && qw_rsp_status != QuietAccepted) +
+      32'(apb_qw_done && apb_qw_status != QuietAccepted)
+  ));
 
   olv_pk_quiet_prefix_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n) !covered_new |=> $stable(prefix));

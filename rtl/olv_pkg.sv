@@ -335,22 +335,26 @@ package olv_pkg;
     logic                cut;
   } sp_grant_t;
 
-  // Error and event pulses counted by the configuration unit
+  // Quiet rejections of one cycle, one from each source
+  localparam int unsigned QuietRejectW = 2;
+
+  // Error and event pulses counted by the configuration unit. Quiet rejections come as a count
+  // because both sources can be rejected in one cycle.
   typedef struct packed {
-    logic drop_crc;
-    logic drop_unprov;
-    logic drop_not_report;
-    logic drop_late;
-    logic hint_reject;
-    logic hint_drop;
-    logic quiet_reject;
-    logic shortfall;
-    logic deadline_miss;
-    logic fallback;
-    logic map_lost;
+    logic                    drop_crc;
+    logic                    drop_unprov;
+    logic                    drop_not_report;
+    logic                    drop_late;
+    logic                    hint_reject;
+    logic                    hint_drop;
+    logic [QuietRejectW-1:0] quiet_reject;
+    logic                    shortfall;
+    logic                    deadline_miss;
+    logic                    fallback;
+    logic                    map_lost;
   } events_t;
 
-  localparam int unsigned NumEvents = $bits(events_t);
+  localparam int unsigned NumEvents = $bits(events_t) - QuietRejectW + 1;
 
   // Surplus eligibility after a grant, shared by the assured sweep and the rounds
   function automatic logic surplus_eligible(input tc_conf_t conf, input tc_state_t state);
