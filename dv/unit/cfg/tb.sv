@@ -64,6 +64,7 @@ module tb;
   localparam int unsigned ResSlotBusy = 1;
   localparam int unsigned ResNotFound = 2;
   localparam int unsigned ResBadArg = 3;
+  localparam int unsigned EvQuiet = 6;
   localparam int unsigned CntCmdRefused = 11;
 
   // Clock and reset
@@ -1281,6 +1282,24 @@ module tb;
     expect_reg(RegLevel, 32'h005A_A5C3);
   endtask
 
+  // Pulses by register index, and the number of quiet rejections
+  function automatic events_t events_of(input logic [NumEvents-1:0] pulse,
+                                        input int unsigned quiet);
+    events_t value;
+    value.drop_crc        = pulse[0];
+    value.drop_unprov     = pulse[1];
+    value.drop_not_report = pulse[2];
+    value.drop_late       = pulse[3];
+    value.hint_reject     = pulse[4];
+    value.hint_drop       = pulse[5];
+    value.quiet_reject    = QuietRejectW'(quiet);
+    value.shortfall       = pulse[7];
+    value.deadline_miss   = pulse[8];
+    value.fallback        = pulse[9];
+    value.map_lost        = pulse[10];
+    return value;
+  endfunction
+
   task automatic test_events();
     int unsigned count[NumCounters];
     logic [NumCounters-1:0] sticky;
@@ -1294,25 +1313,30 @@ module tb;
     m_refused = 0;
     sticky = '0;
 
-    // Random pulses from every source, ORed per cycle
+    // Random pulses from every source, ORed per cycle. Quiet rejections come only from the packer,
+    // up to two in a cycle.
     for (int unsigned step = 0; step < 300; step++) begin
-      logic [4:0][10:0] bits;
-      logic [10:0] merged;
+      logic [4:0][NumEvents-1:0] bits;
+      logic [NumEvents-1:0] merged;
+      int unsigned quiet;
+      quiet = ($urandom_range(3, 0) == 0) ? $urandom_range(2, 1) : 0;
       for (int unsigned source = 0; source < 5; source++) begin
-        bits[source]   = ($urandom_range(3, 0) == 0) ? 11'($urandom()) : '0;
-        events[source] = events_t'(bits[source]);
+        bits[source] = ($urandom_range(3, 0) == 0) ? NumEvents'($urandom()) : '0;
+        bits[source][EvQuiet] = 1'b0;
+        events[source] = events_of(bits[source], (source == 3) ? quiet : 0);
       end
       merged = bits[0] | bits[1] | bits[2] | bits[3] | bits[4];
       tick();
       events = '0;
 
-      // Field order of events_t is the reverse of the register order
       for (int unsigned index = 0; index < NumEvents; index++) begin
-        if (merged[NumEvents-1-index]) begin
+        if (merged[index]) begin
           count[index]++;
           sticky[index] = 1'b1;
         end
       end
+      count[EvQuiet] += quiet;
+      if (quiet != 0) sticky[EvQuiet] = 1'b1;
     end
     for (int unsigned index = 0; index < NumEvents; index++) begin
       expect_reg(RegCounter0 + 12'(4 * index), 32'(count[index]));
@@ -1340,6 +1364,32 @@ module tb;
     write_reg(RegCounter0 + 12'(4 * 3), 32'h0);
     expect_reg(RegCounter0 + 12'(4 * 3), 32'h0);
     expect_reg(RegCounter0 + 12'(4 * 4), 32'(count[4]));
+
+    // A clearing write in a cycle with two quiet rejections leaves 2
+    fork
+      begin
+        wait (psel && penable);
+        events[3].quiet_reject = 2'd2;
+        tick();
+        events = '0;
+      end
+    join_none
+    write_reg(RegCounter0 + 12'(4 * EvQuiet), 32'h0);
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd2);
+
+    // Two rejections a cycle saturate at 65,535, also from 65,534
+    events[3].quiet_reject = 2'd2;
+    tick(32766);
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65534);
+    events[3].quiet_reject = 2'd2;
+    tick();
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65535);
+    events[3].quiet_reject = 2'd2;
+    tick(3);
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65535);
 
     // Saturation
     events[2].shortfall = 1'b1;

@@ -713,9 +713,7 @@ module tb;
       apb_due <= apb_qw_valid;
       apb_held_req <= apb_qw_req;
       apb_busy <= apb_qw_valid;
-      if (events_pk.quiet_reject) begin
-        seen_rejects++;
-      end
+      seen_rejects += events_pk.quiet_reject;
 
       // Quiet drivers
       // Requests are made likelier just before the strobe, so that they are checked in the
