@@ -354,7 +354,9 @@ the commit sweep then copies every shadow entry to live, resetting the state of 
 identity changed. The live profile overheads and scheduler parameters are flip-flops copied in
 the commit phase's first cycle. A QUIET_REQ write goes to the quiet-window table in its access
 phase without a register in between, so that it belongs to the frame of that cycle, as a request
-from the activation manager's port does.
+from the activation manager's port does. Both requests of a cycle can be refused, so the table
+sends the number of rejections of each cycle (0, 1 or 2) to the configuration unit, and the
+QUIET_REJECT counter adds that number.
 
 The PLOAMu table holds a few ONU requests in flip-flops. Requests are armed at a strobe, charged
 by the sweep engine when an ONU's burst opens and removed at the next strobe once a map that

@@ -574,9 +574,11 @@ Event counters and interrupt bits, in bit order:
      - CMD_REFUSED
      - executed commands with a result other than OK
 
-A clearing write to a counter in the cycle of its event leaves the counter at 1, and an
-IRQ_STATUS bit whose event comes in the cycle of its W1C write stays set. In the same way, a write
-to MAP_CYCLES in the cycle of ``map_done`` leaves that map's cycle in MAP_CYCLES[31:16].
+A clearing write to a counter in a cycle with events leaves the counter at the number of events
+of that cycle. That number is 1 for every counter but QUIET_REJECT, which can count 2 in one
+cycle, one from each source. An IRQ_STATUS bit whose event comes in the cycle of its W1C write
+stays set. In the same way, a write to MAP_CYCLES in the cycle of ``map_done`` leaves that map's
+cycle in MAP_CYCLES[31:16].
 
 Allocation-status intake
 ------------------------
@@ -1017,7 +1019,8 @@ its acceptance until the strobe of the last frame it covers. A request in a stro
 checked after that strobe has released windows. Requests come from the activation
 manager port and from QUIET_REQ. When both arrive in one cycle the port's request is taken first.
 The port answers one cycle after the handshake; an APB request is answered in QUIET_RESULT
-within a few cycles. Every request not accepted counts in QUIET_REJECT.
+within a few cycles. Every request not accepted counts in QUIET_REJECT, so a cycle in which both
+sources are refused adds 2.
 
 When a quiet prefix leaves less room than a burst's overhead and first allocation, no burst is
 placed in that frame and any fixed grant counts as a shortfall.
