@@ -1,11 +1,12 @@
 // T-CONT and ONU SRAMs with their arbiters
 //
-// Each SRAM is a set of lanes, one olv_ram_sp per field group of its entry, sharing one address
-// and one access per cycle. A write enables only the lanes set in lane_we, so a requester never
-// rewrites a lane it does not own; a request with no lane set reads the whole entry. The sr build
-// has no hint lanes and reads them as zero. There is no slot interlock: every lane has a single
-// writer per phase, which the assertions at the end check. The three ONU lanes share one RAM word,
-// so every ONU write sets all three and passes along what it does not change.
+// Each SRAM is a set of lanes, one olv_ram_sp per field group of its entry. A write enables only
+// the lanes set in lane_we, so a requester never rewrites a lane it does not own, and a request
+// with no lane set reads the whole entry. The status and hint lanes have an address path of their
+// own for the blind writes of the intake and the hint port, so the packer and commands, which never
+// touch those lanes, are granted the other lanes in the same cycle. The sr build has no hint lanes
+// and reads them as zero. Every lane has a single writer per phase, which the assertions at the end
+// check, and the three ONU lanes share one RAM word, so every ONU write sets all three.
 
 module olv_mem
   import olv_pkg::*;
@@ -39,16 +40,44 @@ module olv_mem
   localparam bit HasHints = (Config.build == BuildCo);
 
   // T-CONT arbitration
-  logic        [ TcReqs-1:0] tc_read;
-  logic                      tc_access;
-  logic                      tc_access_read;
-  tc_request_t               tc_sel;
-  logic        [TcLanes-1:0] tc_lane_req;
-  logic        [TcAddrW-1:0] tc_addr;
+  localparam logic [TcLanes-1:0] StatLanes = TcLanes'(2'b11) << LaneStat0;
+  localparam logic [TcLanes-1:0] BlindLanes = StatLanes | (TcLanes'({HintSlots{1'b1}}) << LaneHint0);
+  localparam logic [TcReqs-1:0] BlindWriters = (TcReqs'(1) << TcReqIntake) |
+      (TcReqs'(1) << TcReqHint);
+  localparam logic [TcReqs-1:0] BlindFree = (TcReqs'(1) << TcReqPack) | (TcReqs'(1) << TcReqCmd);
+
+  logic         [ TcReqs-1:0] tc_read;
+  logic                       tc_blind_access;
+  logic         [ TcReqs-1:0] tc_blind_gnt;
+  tc_request_t                tc_blind_sel;
+  logic         [ TcReqs-1:0] tc_main_valid;
+  logic         [ TcReqs-1:0] tc_main_gnt;
+  logic                       tc_access;
+  logic                       tc_access_read;
+  tc_request_t                tc_sel;
+  logic         [TcLanes-1:0] tc_main_lanes;
+  logic         [TcLanes-1:0] tc_lane_req;
+  logic         [TcLanes-1:0] tc_lane_we;
+  logic         [TcAddrW-1:0] tc_addr;
+  logic         [TcAddrW-1:0] tc_blind_addr;
+  tc_response_t               tc_blind_wdata;
 
   for (genvar index = 0; index < TcReqs; index++) begin : g_tc_read
     assign tc_read[index] = (tc_req[index].lane_we == '0);
   end
+
+  // Blind writes, intake first
+  always_comb begin
+    tc_blind_gnt = '0;
+    tc_blind_gnt[TcReqIntake] = tc_valid[TcReqIntake];
+    tc_blind_gnt[TcReqHint] = tc_valid[TcReqHint] && !tc_valid[TcReqIntake];
+  end
+
+  assign tc_blind_access = tc_valid[TcReqIntake] || tc_valid[TcReqHint];
+  assign tc_blind_sel = tc_valid[TcReqIntake] ? tc_req[TcReqIntake] : tc_req[TcReqHint];
+
+  // Everyone else; the sweeps read and clear status and hint lanes, so they wait out a blind write
+  assign tc_main_valid = tc_valid & ~BlindWriters & (tc_blind_access ? BlindFree : '1);
 
   olv_arb #(
       .Reqs (TcReqs),
@@ -56,19 +85,27 @@ module olv_mem
   ) u_tc_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .valid    (tc_valid),
+      .valid    (tc_main_valid),
       .read     (tc_read),
       .req      (tc_req),
-      .gnt      (tc_gnt),
+      .gnt      (tc_main_gnt),
       .rvalid   (tc_rvalid),
       .out_valid(tc_access),
       .out_read (tc_access_read),
       .out_req  (tc_sel)
   );
 
-  // A read wakes every lane, a write only the lanes it sets
-  assign tc_lane_req = {TcLanes{tc_access}} & (tc_access_read ? '1 : tc_sel.lane_we);
+  assign tc_gnt = tc_main_gnt | tc_blind_gnt;
+
+  // A read wakes every lane, a write only the lanes it sets, and a blind write takes its lanes over
+  assign tc_main_lanes = {TcLanes{tc_access}} & (tc_access_read ? '1 : tc_sel.lane_we);
+  assign tc_lane_req = tc_blind_access ?
+      (tc_main_lanes & ~BlindLanes) | (tc_blind_sel.lane_we & BlindLanes) : tc_main_lanes;
+  assign tc_lane_we = tc_blind_access ?
+      (tc_sel.lane_we & ~BlindLanes) | (tc_blind_sel.lane_we & BlindLanes) : tc_sel.lane_we;
   assign tc_addr = tc_sel.slot[TcAddrW-1:0];
+  assign tc_blind_addr = tc_blind_access ? tc_blind_sel.slot[TcAddrW-1:0] : tc_addr;
+  assign tc_blind_wdata = tc_blind_access ? tc_blind_sel.wdata : tc_sel.wdata;
 
   // T-CONT lanes
   olv_ram_sp #(
@@ -78,7 +115,7 @@ module olv_mem
       .clk  (clk),
       .rst_n(rst_n),
       .req  (tc_lane_req[LaneShadow]),
-      .we   (tc_sel.lane_we[LaneShadow]),
+      .we   (tc_lane_we[LaneShadow]),
       .addr (tc_addr),
       .wdata(tc_sel.wdata.shadow),
       .rdata(tc_rdata.shadow)
@@ -91,7 +128,7 @@ module olv_mem
       .clk  (clk),
       .rst_n(rst_n),
       .req  (tc_lane_req[LaneLive]),
-      .we   (tc_sel.lane_we[LaneLive]),
+      .we   (tc_lane_we[LaneLive]),
       .addr (tc_addr),
       .wdata(tc_sel.wdata.live),
       .rdata(tc_rdata.live)
@@ -104,7 +141,7 @@ module olv_mem
       .clk  (clk),
       .rst_n(rst_n),
       .req  (tc_lane_req[LaneState]),
-      .we   (tc_sel.lane_we[LaneState]),
+      .we   (tc_lane_we[LaneState]),
       .addr (tc_addr),
       .wdata(tc_sel.wdata.state),
       .rdata(tc_rdata.state)
@@ -118,9 +155,9 @@ module olv_mem
         .clk  (clk),
         .rst_n(rst_n),
         .req  (tc_lane_req[LaneStat0+index]),
-        .we   (tc_sel.lane_we[LaneStat0+index]),
-        .addr (tc_addr),
-        .wdata(tc_sel.wdata.stat[index]),
+        .we   (tc_lane_we[LaneStat0+index]),
+        .addr (tc_blind_addr),
+        .wdata(tc_blind_wdata.stat[index]),
         .rdata(tc_rdata.stat[index])
     );
   end
@@ -134,9 +171,9 @@ module olv_mem
           .clk  (clk),
           .rst_n(rst_n),
           .req  (tc_lane_req[LaneHint0+index]),
-          .we   (tc_sel.lane_we[LaneHint0+index]),
-          .addr (tc_addr),
-          .wdata(tc_sel.wdata.hint[index]),
+          .we   (tc_lane_we[LaneHint0+index]),
+          .addr (tc_blind_addr),
+          .wdata(tc_blind_wdata.hint[index]),
           .rdata(tc_rdata.hint[index])
       );
     end
@@ -224,17 +261,27 @@ module olv_mem
     end
   endfunction
 
-  // Recent writes, newest first
-  tc_write_t               tc_write;
-  tc_write_t  [Window-1:0] tc_history;
-  onu_write_t              onu_write;
-  onu_write_t [Window-1:0] onu_history;
+  // Recent writes, newest first, on the main and the blind path
+  localparam int unsigned Paths = 2;
+  localparam int unsigned PathMain = 0;
+  localparam int unsigned PathBlind = 1;
 
-  assign tc_write = '{
+  tc_write_t  [ Paths-1:0]            tc_write;
+  tc_write_t  [Window-1:0][Paths-1:0] tc_history;
+  onu_write_t                         onu_write;
+  onu_write_t [Window-1:0]            onu_history;
+
+  assign tc_write[PathMain] = '{
           valid: tc_access && !tc_access_read,
-          who: tc_who(tc_gnt),
+          who: tc_who(tc_main_gnt),
           slot: tc_sel.slot,
           lanes: tc_sel.lane_we
+      };
+  assign tc_write[PathBlind] = '{
+          valid: tc_blind_access,
+          who: tc_who(tc_blind_gnt),
+          slot: tc_blind_sel.slot,
+          lanes: tc_blind_sel.lane_we
       };
   assign onu_write = '{
           valid: onu_access && !onu_access_read,
@@ -253,8 +300,11 @@ module olv_mem
     end
   end
 
-  olv_mem_tc_one_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tc_gnt));
+  olv_mem_tc_one_main_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tc_gnt & ~BlindWriters));
+
+  olv_mem_tc_one_blind_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tc_gnt & BlindWriters));
 
   olv_mem_onu_one_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(onu_gnt));
@@ -273,17 +323,56 @@ module olv_mem
   assert property (@(posedge clk) disable iff (!rst_n)
       onu_access && !onu_access_read |-> onu_sel.lane_we == '1);
 
+  // Beside a blind write only a requester that keeps off the blind lanes
+  olv_mem_tc_blind_beside_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_access && tc_blind_access |-> (tc_main_gnt & ~BlindFree) == '0);
+
   for (genvar index = 0; index < TcReqs; index++) begin : g_tc_check
     olv_mem_tc_slot_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         tc_valid[index] |-> 32'(tc_req[index].slot) < Config.num_tcont);
 
-    // The winner's address, lanes and data reach the lanes
-    olv_mem_tc_winner_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tc_gnt[index] |-> tc_addr == tc_req[index].slot[TcAddrW-1:0] &&
-        tc_lane_req == (tc_read[index] ? '1 : tc_req[index].lane_we) &&
-        tc_sel.wdata === tc_req[index].wdata);
+    if (BlindWriters[index]) begin : g_blind
+      olv_mem_tc_blind_lanes_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tc_valid[index] |-> tc_req[index].lane_we != '0 &&
+          (tc_req[index].lane_we & ~BlindLanes) == '0);
+
+      olv_mem_tc_blind_winner_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tc_gnt[index] |-> tc_blind_addr == tc_req[index].slot[TcAddrW-1:0] &&
+          (tc_lane_req & BlindLanes) == tc_req[index].lane_we &&
+          (tc_lane_we & BlindLanes) == tc_req[index].lane_we &&
+          tc_blind_wdata === tc_req[index].wdata);
+    end else begin : g_main
+      if (BlindFree[index]) begin : g_free
+        olv_mem_tc_free_lanes_a :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            tc_valid[index] |-> (tc_req[index].lane_we & BlindLanes) == '0);
+      end
+
+      // The winner's address, lanes and data reach the lanes, the blind ones when they are free
+      olv_mem_tc_winner_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tc_gnt[index] |-> tc_addr == tc_req[index].slot[TcAddrW-1:0] &&
+          (tc_lane_req & ~BlindLanes) == ((tc_read[index] ? '1 : tc_req[index].lane_we) &
+          ~BlindLanes) && (tc_lane_we & ~BlindLanes) == (tc_req[index].lane_we & ~BlindLanes) &&
+          tc_sel.wdata === tc_req[index].wdata);
+
+      olv_mem_tc_winner_blind_lanes_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tc_gnt[index] && !tc_blind_access |-> tc_blind_addr == tc_addr &&
+          tc_lane_req == (tc_read[index] ? '1 : tc_req[index].lane_we) &&
+          tc_lane_we == tc_req[index].lane_we && tc_blind_wdata === tc_req[index].wdata);
+
+      // A waiting requester waits for a higher one or, unless it keeps off them, for a blind write
+      olv_mem_tc_wait_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tc_valid[index] && !tc_gnt[index] |->
+          (tc_main_gnt & ((TcReqs'(1) << index) - TcReqs'(1))) != '0 ||
+          (tc_blind_access && !BlindFree[index]));
+    end
   end
 
   for (genvar index = 0; index < OnuReqs; index++) begin : g_onu_check
@@ -297,27 +386,37 @@ module olv_mem
         onu_access_read == onu_read[index] && onu_sel.wdata === onu_req[index].wdata);
   end
 
-  olv_mem_tc_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_access == (tc_valid != '0));
+  olv_mem_tc_blind_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_blind_access == ((tc_valid & BlindWriters) != '0));
 
   olv_mem_onu_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) onu_access == (onu_valid != '0));
+
+  olv_mem_tc_paths_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_write[PathMain].valid && tc_write[PathBlind].valid |->
+      (tc_write[PathMain].lanes & tc_write[PathBlind].lanes) == '0);
 
   // A lane of a slot written by two requesters this close together means two owners. The one
   // exception is a status lane changing hands at a strobe that cuts the fixed sweep, where the
   // sweep's last write-back (as late as the abandon cycle, in which the intake wins) may clear a
   // record just before the intake stores the new frame's record for that slot. The opposite order
   // would lose the record, so it still fails.
-  localparam logic [TcLanes-1:0] StatLanes = (TcLanes'(1) << LaneStat0) |
-      (TcLanes'(1) << LaneStat1);
-
   for (genvar age = 0; age < Window; age++) begin : g_owner_check
-    olv_mem_tc_lane_owner_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(tc_write.valid && tc_history[age].valid && tc_history[age].slot == tc_write.slot &&
-          (tc_history[age].lanes & tc_write.lanes) != '0 && tc_history[age].who != tc_write.who &&
-          !(tc_history[age].who == TcWhoW'(TcReqSweep) && tc_write.who == TcWhoW'(TcReqIntake) &&
-            (tc_history[age].lanes & tc_write.lanes & ~StatLanes) == '0)));
+    for (genvar path = 0; path < Paths; path++) begin : g_path
+      for (genvar earlier = 0; earlier < Paths; earlier++) begin : g_earlier
+        olv_mem_tc_lane_owner_a :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(tc_write[path].valid && tc_history[age][earlier].valid &&
+              tc_history[age][earlier].slot == tc_write[path].slot &&
+              (tc_history[age][earlier].lanes & tc_write[path].lanes) != '0 &&
+              tc_history[age][earlier].who != tc_write[path].who &&
+              !(tc_history[age][earlier].who == TcWhoW'(TcReqSweep) &&
+                tc_write[path].who == TcWhoW'(TcReqIntake) &&
+                (tc_history[age][earlier].lanes & tc_write[path].lanes & ~StatLanes) == '0)));
+      end
+    end
 
     olv_mem_onu_lane_owner_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,6 +1,6 @@
 # SRAM arbitration in the memory block at 4 T-CONTs and 2 ONUs, co build.
-# prove: at most one grant per SRAM and cycle, a grant only to a requester and to the lowest
-#   numbered one, the winner's address, lanes and data on the RAM, and read data returned to the
+# prove: at most one grant per SRAM path and cycle, a grant only to a requester and in priority
+#   order, the winners' addresses, lanes and data on their lanes, and read data returned to the
 #   reader exactly ReadLatency cycles later. Unbounded, by k-induction.
 # cover: contention on both SRAMs and reads returned, so the properties have traffic to check.
 

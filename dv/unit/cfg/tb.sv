@@ -385,6 +385,7 @@ module tb;
   logic                    peek_onu_valid = 1'b0;
   onu_req_t                peek_onu_req = '0;
   bit                      peek_active = 1'b0;
+  bit                      blind_hold = 1'b0;
   tc_entry_t               peek_tc_data          [$];
   onu_entry_t              peek_onu_data         [$];
 
@@ -399,20 +400,38 @@ module tb;
   always_comb begin
     tc_valid = '0;
     tc_req = '0;
-    tc_valid[TcReqIntake] = preload_valid || steal_tc0;
-    tc_req[TcReqIntake] = preload_valid ? preload_req : '{
-        lane_we: '0,
+    // Steals rewrite the status and hint lanes with what they hold. They stop while the packer port
+    // peeks, since a read beside a blind write does not see those lanes, and until the
+    // initialization sweep, which writes those lanes too, has ended.
+    tc_valid[TcReqIntake] = preload_valid || (steal_tc0 && !peek_active && init_done && !blind_hold);
+    tc_req[TcReqIntake] = '{
+        lane_we: TcLanes'(1) << (LaneStat0 + 32'(steal_slot[0])),
         slot: steal_slot,
         wdata: '0
     };
-    tc_valid[TcReqHint] = steal_tc1;
-    tc_req[TcReqHint] = '{lane_we: '0, slot: steal_slot ^ SlotW'(1), wdata: '0};
+    tc_req[TcReqIntake].wdata.stat = m_stat[steal_slot];
+    if (preload_valid) begin
+      tc_req[TcReqIntake] = preload_req;
+      tc_req[TcReqIntake].lane_we &= ~(TcLanes'(1) << LaneState);
+    end
+    tc_valid[TcReqHint] = steal_tc1 && !peek_active && init_done && !blind_hold;
+    tc_req[TcReqHint] = '{
+        lane_we: TcLanes'(1) << (LaneHint0 + 32'(steal_slot[1:0])),
+        slot: steal_slot ^ SlotW'(1),
+        wdata: '0
+    };
+    tc_req[TcReqHint].wdata.hint = m_hint[steal_slot^SlotW'(1)];
     tc_valid[TcReqCfgSweep] = csw_tc_valid;
     tc_req[TcReqCfgSweep] = csw_tc_req;
-    tc_valid[TcReqSweep] = (phase == PhFixed) && (sweep_slot < NumTcont) && !peek_active;
+    tc_valid[TcReqSweep] = (phase == PhFixed) && (sweep_slot < NumTcont) && !peek_active &&
+        !preload_valid;
     tc_req[TcReqSweep] = '{lane_we: '0, slot: SlotW'(sweep_slot), wdata: '0};
-    tc_valid[TcReqPack] = peek_tc_valid;
+    tc_valid[TcReqPack] = peek_tc_valid || preload_valid;
     tc_req[TcReqPack] = peek_tc_req;
+    if (preload_valid) begin
+      tc_req[TcReqPack] = preload_req;
+      tc_req[TcReqPack].lane_we = TcLanes'(1) << LaneState;
+    end
     tc_valid[TcReqCmd] = cmd_tc_valid;
     tc_req[TcReqCmd] = cmd_tc_req;
 
@@ -1044,7 +1063,8 @@ module tb;
     end
   endtask
 
-  // Writes random state, status and hint lanes into every slot in the next fixed phase
+  // Writes random state, status and hint lanes into every slot in the next fixed phase, the state
+  // through the packer port beside the blind write of the rest
   task automatic preload();
     int unsigned count;
 
@@ -1056,6 +1076,8 @@ module tb;
       tick(FixedCycles);
     end
     lag = 0;
+    blind_hold = 1'b1;
+    tick(ReadLatency + 1);
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_entry_t entry;
       entry = '0;
@@ -1071,13 +1093,15 @@ module tb;
           wdata: entry
       };
       @(negedge clk);
-      if (!tc_gnt[TcReqIntake]) fail("preload write not granted");
+      if (!tc_gnt[TcReqIntake] || !tc_gnt[TcReqPack]) fail("preload write not granted");
       tick();
       m_state[slot] = entry.state;
       m_stat[slot]  = entry.stat;
       m_hint[slot]  = entry.hint;
     end
     preload_valid = 1'b0;
+    tick(ReadLatency + 1);
+    blind_hold = 1'b0;
   endtask
 
   task automatic wait_strobe();

@@ -36,11 +36,19 @@ module tb;
       build: BuildSr
   };
 
-  // Lanes each requester may write in random traffic, so that every lane has one owner
+  // Lanes each requester may write in random traffic, so that every lane has one owner. The packer
+  // only reads, and the intake and hint port only write status and hint lanes.
   localparam logic [TcReqs-1:0][TcLanes-1:0] TcOwned = '{
       TcReqCmd: TcLanes'(1) << LaneShadow,
-      TcReqPack: TcLanes'(1) << LaneHint3,
-      TcReqSweep: (TcLanes'(1) << LaneState) | (TcLanes'(1) << LaneHint2),
+      TcReqPack: '0,
+      TcReqSweep:
+      (
+      TcLanes'(1) << LaneState
+      ) | (
+      TcLanes'(1) << LaneHint2
+      ) | (
+      TcLanes'(1) << LaneHint3
+      ),
       TcReqCfgSweep: TcLanes'(1) << LaneLive,
       TcReqHint: (TcLanes'(1) << LaneHint0) | (TcLanes'(1) << LaneHint1),
       TcReqIntake: (TcLanes'(1) << LaneStat0) | (TcLanes'(1) << LaneStat1)
@@ -54,9 +62,12 @@ module tb;
       OnuReqCfgSweep: '0
   };
 
+  localparam logic [TcReqs-1:0] BlindMask = (TcReqs'(1) << TcReqIntake) | (TcReqs'(1) << TcReqHint);
+
   typedef struct {
     tc_entry_t   data;
     int unsigned cycle;
+    bit          beside;
   } tc_pending_t;
 
   typedef struct {
@@ -142,6 +153,8 @@ module tb;
   bit tc_pair_seen[TcReqs][TcReqs];
   bit onu_pair_seen[OnuReqs][OnuReqs];
   int unsigned tc_reads;
+  int unsigned tc_beside;
+  int unsigned tc_blocked;
   int unsigned tc_writes;
   int unsigned onu_reads;
   int unsigned onu_writes;
@@ -178,11 +191,39 @@ module tb;
     return result;
   endfunction
 
+  // A read beside a blind write sees the status and hint lanes as they were left
+  function automatic tc_entry_t blind_view(input tc_entry_t entry, input tc_entry_t rdata);
+    tc_entry_t result;
+    result = entry;
+    result.stat = rdata.stat;
+    result.hint = rdata.hint;
+    return result;
+  endfunction
+
+  function automatic bit blind_writer(input int index);
+    return index == TcReqIntake || index == TcReqHint;
+  endfunction
+
+  function automatic bit blind_free(input int index);
+    return index == TcReqPack || index == TcReqCmd;
+  endfunction
+
+  // Intake ahead of hints on the status and hint lanes; the lowest-numbered of the rest on the
+  // others, where only the packer and commands go beside a blind write
   function automatic logic [TcReqs-1:0] tc_winner(input logic [TcReqs-1:0] valid);
+    logic [TcReqs-1:0] result;
+    bit blind;
+    result = '0;
+    blind  = valid[TcReqIntake] || valid[TcReqHint];
+    if (valid[TcReqIntake]) result[TcReqIntake] = 1'b1;
+    else if (valid[TcReqHint]) result[TcReqHint] = 1'b1;
     for (int index = 0; index < TcReqs; index++) begin
-      if (valid[index]) return TcReqs'(1) << index;
+      if (valid[index] && !blind_writer(index) && (!blind || blind_free(index))) begin
+        result[index] = 1'b1;
+        break;
+      end
     end
-    return '0;
+    return result;
   endfunction
 
   function automatic logic [OnuReqs-1:0] onu_winner(input logic [OnuReqs-1:0] valid);
@@ -241,10 +282,16 @@ module tb;
               $error("T-CONT read of requester %0d returned after %0d cycles", index,
                      cycle - pending.cycle);
             end
+            if (pending.beside) begin
+              pending.data = blind_view(pending.data, tc_rdata_co);
+            end
             if (tc_rdata_co !== pending.data) begin
               errors++;
               $error("T-CONT co read data of requester %0d: got %h expected %h", index,
                      tc_rdata_co, pending.data);
+            end
+            if (pending.beside) begin
+              pending.data = blind_view(pending.data, tc_rdata_sr);
             end
             if (tc_rdata_sr !== sr_view(pending.data)) begin
               errors++;
@@ -292,12 +339,23 @@ module tb;
       end
 
       // This cycle's access
+      if ((tc_expect_gnt & ~BlindMask) != '0 && (tc_expect_gnt & BlindMask) != '0) tc_beside++;
+      for (int index = 0; index < TcReqs; index++) begin
+        if (tc_valid[index] && !blind_writer(
+                index
+            ) && !blind_free(
+                index
+            ) && (tc_valid & BlindMask) != '0) begin
+          tc_blocked++;
+        end
+      end
       for (int index = 0; index < TcReqs; index++) begin
         if (tc_expect_gnt[index]) begin
           int slot;
           slot = int'(tc_req[index].slot);
           if (tc_req[index].lane_we == '0) begin
-            tc_pending[index].push_back('{data: tc_model[slot], cycle: cycle});
+            tc_pending[index].push_back('{data: tc_model[slot], cycle: cycle,
+                                        beside: tc_valid[TcReqIntake] || tc_valid[TcReqHint]});
             tc_reads++;
           end else begin
             tc_model[slot] = tc_apply(tc_model[slot], tc_req[index]);
@@ -349,7 +407,8 @@ module tb;
     request.wdata = random_tc_entry();
     lanes = TcOwned[requester] & TcLanes'($urandom());
     if (lanes == '0) lanes = TcOwned[requester];
-    request.lane_we = (may_write && $urandom_range(99) < 60) ? lanes : '0;
+    request.lane_we = (may_write && (blind_writer(requester) || $urandom_range(99) < 60)) ? lanes :
+        '0;
     return request;
   endfunction
 
@@ -400,8 +459,11 @@ module tb;
     repeat (ReadLatency + 2) @(negedge clk);
   endtask
 
-  // Two requesters ask in the same cycle; the lower index must win, then the other one
+  // Two requesters ask in the same cycle. The lower index must win, then the other one, except that
+  // a blind write and the packer or a command go together.
   task automatic tc_pair(input int first, input int second);
+    bit together;
+    together = blind_writer(first) && blind_free(second);
     @(negedge clk);
     tc_valid = '0;
     tc_valid[first] = 1'b1;
@@ -409,14 +471,15 @@ module tb;
     tc_req[first] = random_tc_req(first, 1'b1);
     tc_req[second] = random_tc_req(second, 1'b1);
     #1;
-    if (tc_gnt_co != (TcReqs'(1) << first)) begin
+    if (tc_gnt_co != ((TcReqs'(1) << first) | (together ? TcReqs'(1) << second : '0))) begin
       errors++;
       $error("T-CONT pair %0d/%0d: grant %b", first, second, tc_gnt_co);
     end
     @(negedge clk);
     tc_valid[first] = 1'b0;
+    if (together) tc_valid[second] = 1'b0;
     #1;
-    if (tc_gnt_co != (TcReqs'(1) << second)) begin
+    if (!together && tc_gnt_co != (TcReqs'(1) << second)) begin
       errors++;
       $error("T-CONT pair %0d/%0d: second grant %b", first, second, tc_gnt_co);
     end
@@ -562,8 +625,16 @@ module tb;
       end
     end
 
-    $display("T-CONT %0d reads %0d writes, ONU %0d reads %0d writes", tc_reads, tc_writes,
-             onu_reads, onu_writes);
+    if (tc_beside == 0 || tc_blocked == 0) begin
+      errors++;
+      $error(
+          "T-CONT blind writes were never granted beside another access (%0d) or never held one back (%0d)",
+          tc_beside, tc_blocked);
+    end
+
+    $display("T-CONT %0d reads %0d writes, %0d beside a blind write, %0d held back by one",
+             tc_reads, tc_writes, tc_beside, tc_blocked);
+    $display("ONU %0d reads %0d writes", onu_reads, onu_writes);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
