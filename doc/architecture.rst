@@ -89,9 +89,10 @@ The measured figure is in the README.
 Memories
 --------
 
-The T-CONT SRAM has one entry per slot, split into lanes that share the address and the single
-access per cycle but have their own write enables. Because the ASAP7 macros have no bit mask,
-each lane is its own column of macros.
+The T-CONT SRAM has one entry per slot, split into lanes that have their own write enables.
+Because the ASAP7 macros have no bit mask, each lane is its own column of macros. The status and
+hint lanes (the blind lanes) have an address path of their own, and the other lanes share the
+main one, so the SRAM takes up to two accesses per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -128,9 +129,13 @@ the map being built is a flip-flop vector, cleared at the start of every fixed s
 vector remembers which bursts opened in the fixed sweep. A list head is only read while its open
 bit is set, so no stale head survives from an earlier frame.
 
-Arbitration priority on the T-CONT SRAM is intake, hints, phase engine, commands. Intake and
-hints are single blind writes, so they never wait for more than a cycle and need no large
-buffer. The RAM wrapper registers each access for a cycle before it reaches the macros, because
+On the blind path the intake goes ahead of the hint port. Both are single blind writes, so they
+never wait for more than a cycle and need no large buffer. The main path is granted to the phase
+engine ahead of commands. With no blind write pending, the main winner's access reaches the blind
+lanes too (a read wakes every lane). While one is pending, only the packer and the command engine
+can take the main path, because they never touch the blind lanes, and the sweeps wait. So a burst
+of status records or hints after a late deadline never holds up the fallback map. A read beside
+a blind write returns stale status and hint fields, which the packer and commands ignore. The RAM wrapper registers each access for a cycle before it reaches the macros, because
 one address net drives up to 48 macro pins, and the macro's own output register gives the read
 data. So read data reaches logic two cycles after the access, valid in the cycle that rvalid
 marks.

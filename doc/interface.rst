@@ -595,11 +595,11 @@ for want of cycles.
 The fixed sweep of frame n consumes the records that arrived in frame n-1 (see `Demand`_). The
 Alloc-ID and source checks happen there.
 
-Each stored record or hint takes one cycle of the T-CONT table, and the sweeps and the packer wait
-for it. With up to 2N status records and 3N hints a frame, the map is complete within 30,000
-cycles of the strobe. Under the same traffic a fallback map can end after the next strobe when
-the deadline is late, because every record or hint stored after the deadline delays it by one
-cycle (see the known issues).
+Each stored record or hint takes one cycle of the status and hint store of the T-CONT table. The
+fixed, assured and surplus sweeps and the commit sweep wait for it, because they read or clear
+those entries, while the packer and the command engine go on in the same cycle. With up to 2N
+status records and 3N hints a frame, the map is complete within 30,000 cycles of the strobe, and
+a fallback map from any legal deadline is complete before the next strobe.
 
 Allocation rules
 ----------------
