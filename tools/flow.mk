@@ -8,9 +8,13 @@ SIM       ?= poppy
 define_sr :=
 define_co := -D OLV_BUILD_CO
 
-# Synthesis effort of each block
+# Synthesis effort and aim of each block. The allocator sits close to its cell limit, so it takes
+# high effort and, to keep its slack before placement, aims 7% inside the period. The receiver
+# keeps the settings it was signed off with.
 SYNTH_EFFORT_dba  := high
 SYNTH_EFFORT_usrx := medium
+SYNTH_AIM_dba     := 0.93
+SYNTH_AIM_usrx    := 0.97
 
 # The macro models are read as trusted text and stay black boxes
 MACRO_BOXES := $(foreach macro,$(MACROS),--ours rtl/macros/$(macro).sv --blackbox $(macro))
@@ -39,7 +43,7 @@ synth: lists
 	@for build in $(BUILDS); do \
 	  mkdir -p $(BUILD)/synth/$$build; \
 	  case $$build in co) define=OLV_BUILD_CO;; *) define=;; esac; \
-	  SYNTH_EFFORT=$(SYNTH_EFFORT_$(BLOCK)) gatesyn tools/synth.tcl $(TOP) $(SYN_LIST) $(SDC) $(BUILD)/synth/$$build \
+	  SYNTH_EFFORT=$(SYNTH_EFFORT_$(BLOCK)) SYNTH_AIM=$(SYNTH_AIM_$(BLOCK)) gatesyn tools/synth.tcl $(TOP) $(SYN_LIST) $(SDC) $(BUILD)/synth/$$build \
 	    $(LIB_DIR) '$(MACROS)' "$$define" $(JOBS) > $(BUILD)/synth/$$build/synth.log 2>&1 \
 	    || { tail -20 $(BUILD)/synth/$$build/synth.log; exit 1; }; \
 	  echo "synth $$build:"; \

@@ -52,7 +52,7 @@ $(EQUIV_DIR)/%/in/$(TOP).v: $(SYN_SOURCES)
 	@mkdir -p $(@D)
 	@awk -v stubs='$(STUBS)' -f scripts/flist.awk $(SYN_SOURCE_LIST) > $(EQUIV_DIR)/$*/olv_syn.f
 	@echo "synth $* (with stages)"
-	@SYNTH_EFFORT=$(SYNTH_EFFORT_$(BLOCK)) gatesyn tools/synth.tcl $(TOP) $(EQUIV_DIR)/$*/olv_syn.f $(SDC) $(@D) $(LIB_DIR) \
+	@SYNTH_EFFORT=$(SYNTH_EFFORT_$(BLOCK)) SYNTH_AIM=$(SYNTH_AIM_$(BLOCK)) gatesyn tools/synth.tcl $(TOP) $(EQUIV_DIR)/$*/olv_syn.f $(SDC) $(@D) $(LIB_DIR) \
 	  '$(MACROS)' "$(if $(filter co,$*),OLV_BUILD_CO)" $(JOBS) $(@D)/stages \
 	  > $(EQUIV_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(EQUIV_DIR)/$*/synth.log; rm -f $@; exit 1; }

@@ -49,11 +49,15 @@ set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
-# Aim 3% inside the period: area recovery otherwise spends every spare picosecond, and the
-# estimate behind the reported slack differs from the optimizer's own by up to about 100 ps
-set_layout_estimate -figures {aim 0.97}
-# Effort per block from the make include; the allocator's high effort keeps it under its cell
-# limit, the receiver stays at the default it was signed off with
+# Aim inside the period, 3% unless the make include sets it: area recovery otherwise spends every
+# spare picosecond, and the estimate behind the reported slack differs from the optimizer's own
+# by up to about 100 ps
+set aim 0.97
+if {[info exists ::env(SYNTH_AIM)] && $::env(SYNTH_AIM) ne ""} {
+  set aim $::env(SYNTH_AIM)
+}
+set_layout_estimate -figures [list aim $aim]
+# Effort per block from the make include
 set effort medium
 if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
   set effort $::env(SYNTH_EFFORT)
