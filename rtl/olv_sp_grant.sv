@@ -4,9 +4,9 @@
 // allowance, tests the minimum grant on the T-CONT's record and checks whether a cut to the room
 // left after the extras would still pass it. The grant half, in the second cycle, picks the
 // outcome (held below the minimum grant, granted whole, cut to what fits, or passed by when no
-// record of the slot fits) and the deficit that stays. A slot stopped at its maximum with demand
-// left keeps its allowance up to its deficit at the start of the rounds, so it is owed what its
-// maximum kept it from taking but never gathers beyond it. The deficit is not on the room loop.
+// record of the slot fits) and the deficit that stays. A slot left at its maximum with demand
+// keeps the rest of its allowance while that rest is at most half its maximum, and otherwise no
+// more than its deficit at the start of the rounds. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -30,6 +30,7 @@ module olv_sp_grant
     input  logic                     fits_q,
     input  logic      [DeficitW-1:0] deficit,
     input  logic      [DeficitW-1:0] deficit_start,
+    input  logic      [   WordW-1:0] max_words,
     output sp_grant_t                grant,
 
     // The charge step takes the grant, for the checks only
@@ -43,7 +44,10 @@ module olv_sp_grant
   logic [   WordW-1:0] cut_words;
   logic [   WordW-1:0] taken;
   logic [DeficitW-1:0] left;
+  logic [DeficitW-1:0] half_max;
+  logic                near_max;
   logic [DeficitW-1:0] whole_cap;
+  logic [DeficitW-1:0] capped;
   logic [DeficitW-1:0] whole_left;
   logic [DeficitW-1:0] kept;
 
@@ -69,9 +73,12 @@ module olv_sp_grant
   assign taken = fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
 
-  // A whole grant of the maximum with demand left keeps up to the deficit the rounds started with.
-  // A whole grant of the demand clears the deficit once the record reaches G, and below G keeps
-  // up to one more such grant.
+  // At the maximum with demand left, a rest of at most half the maximum stays whole, and a larger
+  // one is cut to the deficit the rounds started with. A whole grant of the demand clears the
+  // deficit once the record reaches G, and below G keeps up to one more such grant.
+  assign half_max = DeficitW'({max_words, (FracShift - 1)'(0)});
+  assign near_max = left <= half_max;
+
   always_comb begin
     if (offer.stop_at_max) begin
       whole_cap = deficit_start;
@@ -79,10 +86,11 @@ module olv_sp_grant
       whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
     end
   end
-  assign whole_left = (left < whole_cap) ? left : whole_cap;
+  assign capped = (left < whole_cap) ? left : whole_cap;
+  assign whole_left = (offer.stop_at_max && near_max) ? left : capped;
 
-  // A slot stopped at its maximum with demand left gathers its quantum up to the same bound. Such
-  // a slot has no candidate, so its left is the whole allowance.
+  // A slot that its maximum has stopped with demand left gathers its quantum under the same rule.
+  // Such a slot has no candidate, so its left is the whole allowance.
   assign kept = offer.stop_at_max ? whole_left : deficit;
 
   always_comb begin
@@ -174,25 +182,30 @@ module olv_sp_grant
     known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
         grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
 
-  // A whole remainder of the maximum with demand left keeps up to the starting deficit; one of
-  // the demand clears the deficit on a record that reaches G and otherwise keeps at most one more
-  // such grant
+  // A whole remainder of the maximum with demand left keeps its rest up to half the maximum and
+  // otherwise no more than the starting deficit; one of the demand clears the deficit on a record
+  // that reaches G and otherwise keeps at most one more such grant
+  logic [DeficitW-1:0] rest;
+  assign rest = offer.allowance - {grant.data, FracShift'(0)};
+
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
-        grant.deficit <= offer.allowance - {grant.data, FracShift'(0)}
-        && (offer.stop_at_max ? (grant.deficit == deficit_start
-              || grant.deficit == offer.allowance - {grant.data, FracShift'(0)})
+        grant.deficit <= rest
+        && (offer.stop_at_max ? (rest <= half_max ? grant.deficit == rest
+              : grant.deficit <= deficit_start
+                && (grant.deficit == rest || grant.deficit == deficit_start))
             : grant.data >= offer.need ? grant.deficit == '0
             : grant.deficit <= {grant.data, FracShift'(0)}));
 
-  // A slot stopped at its maximum with demand left gathers up to its starting deficit, and any
-  // other stopped slot keeps its deficit
+  // A slot stopped at its maximum with demand left gathers under the same rule, and any other
+  // stopped slot keeps its deficit
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? grant.deficit <= deficit_start && grant.deficit <= offer.allowance
-          && (grant.deficit == deficit_start || grant.deficit == offer.allowance)
+        ? (offer.allowance <= half_max ? grant.deficit == offer.allowance
+          : grant.deficit <= offer.allowance && grant.deficit <= deficit_start
+            && (grant.deficit == deficit_start || grant.deficit == offer.allowance))
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :

@@ -4,7 +4,7 @@
 // above 0 whose poll age is due) or, when it is open for surplus, its allowance: the deficit plus
 // the weighted quantum, both in 1/256 of a word. An eligible slot of some weight that its demand or
 // maximum has stopped is offered its allowance too, since one stopped at its maximum with demand
-// left gathers again up to its deficit at the start of the rounds. The sweep engine multiplies
+// left can keep gathering its quanta. The sweep engine multiplies
 // weight and quantum as the entry lands, so that the multiplier and this add sit in different
 // cycles.
 

@@ -394,6 +394,7 @@ module olv_sweep_charge
       .fits_q       (charge_q.fits),
       .deficit      (offer_q.state.deficit),
       .deficit_start(offer_q.state.deficit_start),
+      .max_words    (offer_q.conf.max_words),
       .grant        (surplus_grant),
       .fire         (fire)
   );
