@@ -751,21 +751,31 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
 
   After a grant g, the deficit becomes:
 
-  * the lesser of A - 256 * g and d_s when g = M - x and D - x > g (the grant takes the whole
-    remaining maximum and demand is left);
+  * k(A - 256 * g) when g = M - x and D - x > g (the grant takes the whole remaining maximum and
+    demand is left);
   * 0 when g = D - x and x + g >= G (the grant takes the whole remaining demand);
   * the lesser of A - 256 * g and 256 * g when g = D - x and x + g < G;
   * A - 256 * g otherwise.
 
 * Otherwise, when the weight is above 0 and the slot's maximum has stopped it with demand left
-  (M <= x and D > x), the deficit becomes the lesser of A and d_s. Any other slot of weight
-  above 0 keeps its deficit, and a slot of weight 0 has its deficit set to 0.
+  (M <= x and D > x), the deficit becomes k(A). Any other slot of weight above 0 keeps its
+  deficit, and a slot of weight 0 has its deficit set to 0.
 
-A T-CONT stopped at its maximum is owed, once the pass is over, what it was owed when the pass
-began less what it took beyond the quanta of the pass, and never more: the quanta of a frame that
-its maximum keeps it from taking are not owed to it, because its share of that frame is its
-maximum. So it keeps the rest of its allowance up to d_s and gathers later quanta of the pass up
-to d_s again. Its share can lie below its maximum although one frame's grant reaches it (a
+Here k(r), the rest that a slot at its maximum with demand left keeps, is r when 2 * r <= 256 * M
+(the rest is at most half the maximum), and the lesser of r and d_s otherwise.
+
+A T-CONT whose share lies just below its maximum reaches the maximum in frames whose quanta run
+high and stays below it in the others. What the high frames offered beyond the maximum is owed to
+it, and it takes it in the next frame that falls short. So a rest of up to half the maximum is
+kept whole, and later quanta of the pass add to it under the same rule. For example, a T-CONT of
+weight 8 with a maximum of 32 words, at a level that alternates between 4.28 and 3.63 words per
+unit of weight, takes 32 words in the high frames and keeps the 2.25 words beyond them. The next
+frame offers it 29.06 words more, so it takes 31 words there and keeps the fraction.
+
+A larger rest means that the quanta of the frame go well beyond the maximum, so the maximum is
+the T-CONT's share and those quanta are not owed to it. It is then owed what it was owed when the
+pass began less what it took beyond the quanta of the pass, and never more, so it keeps the rest
+up to d_s. Its share can still lie below its maximum although one frame's grant reaches it (a
 maximum of 17 words with G = 16 and a share of 15.4 words a frame is taken whole every few
 frames), and then what it carried into the pass and did not use stays owed. A T-CONT whose
 record stays below G takes its whole demand only every few frames in the same way, and keeps
@@ -873,8 +883,8 @@ G = 16 and F = 38,880.
 
 The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
 Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and keeps
-a deficit of 0, its deficit when the rounds began, since the round offered it more than its
-maximum. An uncapped one takes
+a deficit of 0, its deficit when the rounds began, since the rest of its allowance (16.97 words)
+is above half its maximum. An uncapped one takes
 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000 on the capped
 slots and 624 on the others, and leaves R = 16,992 with W = 24, n = 24 and E = 0. Round 2 has
 Q = floor(256 * 17,016 / 24) = 181,504 (709 words). Each uncapped slot's allowance is 181,752, so
