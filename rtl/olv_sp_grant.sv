@@ -5,8 +5,8 @@
 // left after the extras would still pass it. The grant half, in the second cycle, picks the
 // outcome (held below the minimum grant, granted whole, cut to what fits, or passed by when no
 // record of the slot fits) and the deficit that stays. A slot left at its maximum with demand
-// keeps the rest of its allowance while that rest is at most half its maximum, and otherwise no
-// more than its deficit at the start of the rounds. The deficit is not on the room loop.
+// keeps its deficit at the start of the rounds, or this pass's excess over it when that is larger
+// and at most half the maximum. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -45,9 +45,9 @@ module olv_sp_grant
   logic [   WordW-1:0] taken;
   logic [DeficitW-1:0] left;
   logic [DeficitW-1:0] half_max;
-  logic                near_max;
+  logic [DeficitW-1:0] excess;
+  logic [DeficitW-1:0] max_cap;
   logic [DeficitW-1:0] whole_cap;
-  logic [DeficitW-1:0] capped;
   logic [DeficitW-1:0] whole_left;
   logic [DeficitW-1:0] kept;
 
@@ -73,21 +73,23 @@ module olv_sp_grant
   assign taken = fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
 
-  // At the maximum with demand left, a rest of at most half the maximum stays whole, and a larger
-  // one is cut to the deficit the rounds started with. A whole grant of the demand clears the
-  // deficit once the record reaches G, and below G keeps up to one more such grant.
+  // At the maximum with demand left, the rest beyond the deficit the rounds started with is this
+  // pass's excess. It is kept when it is at most half the maximum and above that deficit, so a
+  // share just below the maximum is made up in the next frame while a capped T-CONT never banks
+  // more than one pass's excess. A whole grant of the demand clears the deficit once the record
+  // reaches G, and below G keeps up to one more such grant.
   assign half_max = DeficitW'({max_words, (FracShift - 1)'(0)});
-  assign near_max = left <= half_max;
+  assign excess = left - deficit_start;
+  assign max_cap = (excess <= half_max && excess > deficit_start) ? excess : deficit_start;
 
   always_comb begin
     if (offer.stop_at_max) begin
-      whole_cap = deficit_start;
+      whole_cap = max_cap;
     end else begin
       whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
     end
   end
-  assign capped = (left < whole_cap) ? left : whole_cap;
-  assign whole_left = (offer.stop_at_max && near_max) ? left : capped;
+  assign whole_left = (left < whole_cap) ? left : whole_cap;
 
   // A slot that its maximum has stopped with demand left gathers its quantum under the same rule.
   // Such a slot has no candidate, so its left is the whole allowance.
@@ -182,30 +184,35 @@ module olv_sp_grant
     known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
         grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
 
-  // A whole remainder of the maximum with demand left keeps its rest up to half the maximum and
-  // otherwise no more than the starting deficit; one of the demand clears the deficit on a record
-  // that reaches G and otherwise keeps at most one more such grant
+  // A whole remainder of the maximum with demand left keeps no more than its rest and its bound;
+  // one of the demand clears the deficit on a record that reaches G and otherwise keeps at most
+  // one more such grant
   logic [DeficitW-1:0] rest;
+  logic [DeficitW-1:0] bound;
   assign rest = offer.allowance - {grant.data, FracShift'(0)};
+  assign bound = (rest > deficit_start && rest - deficit_start <= half_max
+      && rest - deficit_start > deficit_start) ? rest - deficit_start : deficit_start;
 
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
         grant.deficit <= rest
-        && (offer.stop_at_max ? (rest <= half_max ? grant.deficit == rest
-              : grant.deficit <= deficit_start
-                && (grant.deficit == rest || grant.deficit == deficit_start))
+        && (offer.stop_at_max ? grant.deficit == ((rest < bound) ? rest : bound)
             : grant.data >= offer.need ? grant.deficit == '0
             : grant.deficit <= {grant.data, FracShift'(0)}));
 
   // A slot stopped at its maximum with demand left gathers under the same rule, and any other
   // stopped slot keeps its deficit
+  logic [DeficitW-1:0] keep_bound;
+  assign keep_bound = (offer.allowance > deficit_start
+      && offer.allowance - deficit_start <= half_max
+      && offer.allowance - deficit_start > deficit_start)
+      ? offer.allowance - deficit_start : deficit_start;
+
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? (offer.allowance <= half_max ? grant.deficit == offer.allowance
-          : grant.deficit <= offer.allowance && grant.deficit <= deficit_start
-            && (grant.deficit == deficit_start || grant.deficit == offer.allowance))
+        ? grant.deficit == ((offer.allowance < keep_bound) ? offer.allowance : keep_bound)
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :
