@@ -574,9 +574,11 @@ Event counters and interrupt bits, in bit order:
      - CMD_REFUSED
      - executed commands with a result other than OK
 
-A clearing write to a counter in the cycle of its event leaves the counter at 1, and an
-IRQ_STATUS bit whose event comes in the cycle of its W1C write stays set. In the same way, a write
-to MAP_CYCLES in the cycle of ``map_done`` leaves that map's cycle in MAP_CYCLES[31:16].
+A clearing write to a counter in a cycle with events leaves the counter at the number of events
+of that cycle. That number is 1 for every counter but QUIET_REJECT, which can count 2 in one
+cycle, one from each source. An IRQ_STATUS bit whose event comes in the cycle of its W1C write
+stays set. In the same way, a write to MAP_CYCLES in the cycle of ``map_done`` leaves that map's
+cycle in MAP_CYCLES[31:16].
 
 Allocation-status intake
 ------------------------
@@ -595,11 +597,11 @@ for want of cycles.
 The fixed sweep of frame n consumes the records that arrived in frame n-1 (see `Demand`_). The
 Alloc-ID and source checks happen there.
 
-Each stored record or hint takes one cycle of the T-CONT table, and the sweeps and the packer wait
-for it. With up to 2N status records and 3N hints a frame, the map is complete within 30,000
-cycles of the strobe. Under the same traffic a fallback map can end after the next strobe when
-the deadline is late, because every record or hint stored after the deadline delays it by one
-cycle (see the known issues).
+Each stored record or hint takes one cycle of the status and hint store of the T-CONT table. The
+fixed, assured and surplus sweeps and the commit sweep wait for it, because they read or clear
+those entries, while the packer and the command engine go on in the same cycle. With up to 2N
+status records and 3N hints a frame, the map is complete within 30,000 cycles of the strobe, and
+a fallback map from any legal deadline is complete before the next strobe.
 
 Allocation rules
 ----------------
@@ -1027,7 +1029,8 @@ its acceptance until the strobe of the last frame it covers. A request in a stro
 checked after that strobe has released windows. Requests come from the activation
 manager port and from QUIET_REQ. When both arrive in one cycle the port's request is taken first.
 The port answers one cycle after the handshake; an APB request is answered in QUIET_RESULT
-within a few cycles. Every request not accepted counts in QUIET_REJECT.
+within a few cycles. Every request not accepted counts in QUIET_REJECT, so a cycle in which both
+sources are refused adds 2.
 
 When a quiet prefix leaves less room than a burst's overhead and first allocation, no burst is
 placed in that frame and any fixed grant counts as a shortfall.

@@ -64,6 +64,7 @@ module tb;
   localparam int unsigned ResSlotBusy = 1;
   localparam int unsigned ResNotFound = 2;
   localparam int unsigned ResBadArg = 3;
+  localparam int unsigned EvQuiet = 6;
   localparam int unsigned CntCmdRefused = 11;
 
   // Clock and reset
@@ -385,6 +386,7 @@ module tb;
   logic                    peek_onu_valid = 1'b0;
   onu_req_t                peek_onu_req = '0;
   bit                      peek_active = 1'b0;
+  bit                      blind_hold = 1'b0;
   tc_entry_t               peek_tc_data          [$];
   onu_entry_t              peek_onu_data         [$];
 
@@ -399,20 +401,38 @@ module tb;
   always_comb begin
     tc_valid = '0;
     tc_req = '0;
-    tc_valid[TcReqIntake] = preload_valid || steal_tc0;
-    tc_req[TcReqIntake] = preload_valid ? preload_req : '{
-        lane_we: '0,
+    // Steals rewrite the status and hint lanes with what they hold. They stop while the packer port
+    // peeks, since a read beside a blind write does not see those lanes, and until the
+    // initialization sweep, which writes those lanes too, has ended.
+    tc_valid[TcReqIntake] = preload_valid || (steal_tc0 && !peek_active && init_done && !blind_hold);
+    tc_req[TcReqIntake] = '{
+        lane_we: TcLanes'(1) << (LaneStat0 + 32'(steal_slot[0])),
         slot: steal_slot,
         wdata: '0
     };
-    tc_valid[TcReqHint] = steal_tc1;
-    tc_req[TcReqHint] = '{lane_we: '0, slot: steal_slot ^ SlotW'(1), wdata: '0};
+    tc_req[TcReqIntake].wdata.stat = m_stat[steal_slot];
+    if (preload_valid) begin
+      tc_req[TcReqIntake] = preload_req;
+      tc_req[TcReqIntake].lane_we &= ~(TcLanes'(1) << LaneState);
+    end
+    tc_valid[TcReqHint] = steal_tc1 && !peek_active && init_done && !blind_hold;
+    tc_req[TcReqHint] = '{
+        lane_we: TcLanes'(1) << (LaneHint0 + 32'(steal_slot[1:0])),
+        slot: steal_slot ^ SlotW'(1),
+        wdata: '0
+    };
+    tc_req[TcReqHint].wdata.hint = m_hint[steal_slot^SlotW'(1)];
     tc_valid[TcReqCfgSweep] = csw_tc_valid;
     tc_req[TcReqCfgSweep] = csw_tc_req;
-    tc_valid[TcReqSweep] = (phase == PhFixed) && (sweep_slot < NumTcont) && !peek_active;
+    tc_valid[TcReqSweep] = (phase == PhFixed) && (sweep_slot < NumTcont) && !peek_active &&
+        !preload_valid;
     tc_req[TcReqSweep] = '{lane_we: '0, slot: SlotW'(sweep_slot), wdata: '0};
-    tc_valid[TcReqPack] = peek_tc_valid;
+    tc_valid[TcReqPack] = peek_tc_valid || preload_valid;
     tc_req[TcReqPack] = peek_tc_req;
+    if (preload_valid) begin
+      tc_req[TcReqPack] = preload_req;
+      tc_req[TcReqPack].lane_we = TcLanes'(1) << LaneState;
+    end
     tc_valid[TcReqCmd] = cmd_tc_valid;
     tc_req[TcReqCmd] = cmd_tc_req;
 
@@ -1044,7 +1064,8 @@ module tb;
     end
   endtask
 
-  // Writes random state, status and hint lanes into every slot in the next fixed phase
+  // Writes random state, status and hint lanes into every slot in the next fixed phase, the state
+  // through the packer port beside the blind write of the rest
   task automatic preload();
     int unsigned count;
 
@@ -1056,6 +1077,8 @@ module tb;
       tick(FixedCycles);
     end
     lag = 0;
+    blind_hold = 1'b1;
+    tick(ReadLatency + 1);
     for (int unsigned slot = 0; slot < NumTcont; slot++) begin
       tc_entry_t entry;
       entry = '0;
@@ -1071,13 +1094,15 @@ module tb;
           wdata: entry
       };
       @(negedge clk);
-      if (!tc_gnt[TcReqIntake]) fail("preload write not granted");
+      if (!tc_gnt[TcReqIntake] || !tc_gnt[TcReqPack]) fail("preload write not granted");
       tick();
       m_state[slot] = entry.state;
       m_stat[slot]  = entry.stat;
       m_hint[slot]  = entry.hint;
     end
     preload_valid = 1'b0;
+    tick(ReadLatency + 1);
+    blind_hold = 1'b0;
   endtask
 
   task automatic wait_strobe();
@@ -1281,6 +1306,24 @@ module tb;
     expect_reg(RegLevel, 32'h005A_A5C3);
   endtask
 
+  // Pulses by register index, and the number of quiet rejections
+  function automatic events_t events_of(input logic [NumEvents-1:0] pulse,
+                                        input int unsigned quiet);
+    events_t value;
+    value.drop_crc        = pulse[0];
+    value.drop_unprov     = pulse[1];
+    value.drop_not_report = pulse[2];
+    value.drop_late       = pulse[3];
+    value.hint_reject     = pulse[4];
+    value.hint_drop       = pulse[5];
+    value.quiet_reject    = QuietRejectW'(quiet);
+    value.shortfall       = pulse[7];
+    value.deadline_miss   = pulse[8];
+    value.fallback        = pulse[9];
+    value.map_lost        = pulse[10];
+    return value;
+  endfunction
+
   task automatic test_events();
     int unsigned count[NumCounters];
     logic [NumCounters-1:0] sticky;
@@ -1294,25 +1337,30 @@ module tb;
     m_refused = 0;
     sticky = '0;
 
-    // Random pulses from every source, ORed per cycle
+    // Random pulses from every source, ORed per cycle. Quiet rejections come only from the packer,
+    // up to two in a cycle.
     for (int unsigned step = 0; step < 300; step++) begin
-      logic [4:0][10:0] bits;
-      logic [10:0] merged;
+      logic [4:0][NumEvents-1:0] bits;
+      logic [NumEvents-1:0] merged;
+      int unsigned quiet;
+      quiet = ($urandom_range(3, 0) == 0) ? $urandom_range(2, 1) : 0;
       for (int unsigned source = 0; source < 5; source++) begin
-        bits[source]   = ($urandom_range(3, 0) == 0) ? 11'($urandom()) : '0;
-        events[source] = events_t'(bits[source]);
+        bits[source] = ($urandom_range(3, 0) == 0) ? NumEvents'($urandom()) : '0;
+        bits[source][EvQuiet] = 1'b0;
+        events[source] = events_of(bits[source], (source == 3) ? quiet : 0);
       end
       merged = bits[0] | bits[1] | bits[2] | bits[3] | bits[4];
       tick();
       events = '0;
 
-      // Field order of events_t is the reverse of the register order
       for (int unsigned index = 0; index < NumEvents; index++) begin
-        if (merged[NumEvents-1-index]) begin
+        if (merged[index]) begin
           count[index]++;
           sticky[index] = 1'b1;
         end
       end
+      count[EvQuiet] += quiet;
+      if (quiet != 0) sticky[EvQuiet] = 1'b1;
     end
     for (int unsigned index = 0; index < NumEvents; index++) begin
       expect_reg(RegCounter0 + 12'(4 * index), 32'(count[index]));
@@ -1340,6 +1388,32 @@ module tb;
     write_reg(RegCounter0 + 12'(4 * 3), 32'h0);
     expect_reg(RegCounter0 + 12'(4 * 3), 32'h0);
     expect_reg(RegCounter0 + 12'(4 * 4), 32'(count[4]));
+
+    // A clearing write in a cycle with two quiet rejections leaves 2
+    fork
+      begin
+        wait (psel && penable);
+        events[3].quiet_reject = 2'd2;
+        tick();
+        events = '0;
+      end
+    join_none
+    write_reg(RegCounter0 + 12'(4 * EvQuiet), 32'h0);
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd2);
+
+    // Two rejections a cycle saturate at 65,535, also from 65,534
+    events[3].quiet_reject = 2'd2;
+    tick(32766);
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65534);
+    events[3].quiet_reject = 2'd2;
+    tick();
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65535);
+    events[3].quiet_reject = 2'd2;
+    tick(3);
+    events = '0;
+    expect_reg(RegCounter0 + 12'(4 * EvQuiet), 32'd65535);
 
     // Saturation
     events[2].shortfall = 1'b1;
