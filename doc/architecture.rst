@@ -181,9 +181,9 @@ a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.
 for two rounds and granted 17 words in the third, keeping a deficit of 148. A grant that takes the
 whole remaining demand clears the deficit when the record reaches G, and otherwise keeps the lesser
 of what is left of the allowance and the grant itself in 1/256 of a word. A grant of the whole
-remaining maximum with demand left, and a slot that its maximum has stopped, keep a rest of up to
-half the maximum and otherwise no more than the deficit the slot had when the rounds began (see
-`Surplus rounds`_). A slot of some weight that its demand has stopped keeps its deficit.
+remaining maximum with demand left, and a slot that its maximum has stopped, keep the deficit the
+slot had when the rounds began, or the excess of this pass over it when that is larger and at most
+half the maximum (see `Surplus rounds`_). A slot of some weight that its demand has stopped keeps its deficit.
 
 Sums for the next round
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -322,15 +322,16 @@ extras in the next quantum would shrink that quantum for the slots that can use 
 always takes the room to 0, so the rounds end at a cut exactly when they run out of room.
 
 A slot stopped by its maximum with demand left keeps gathering. The stage offers it the same
-allowance as an open slot, and the grant step writes all of it back while it is at most half the
-maximum, which the slot is owed when its share lies just below the maximum and the level runs
-high in some frames. A larger allowance is cut to the deficit the slot had when the rounds began,
-because the maximum is then the slot's share. A whole grant of the maximum with demand left
-treats what is left of its allowance the same way. The assured sweep copies every slot's deficit
-into ``deficit_start`` in the state lane for this. The field takes 24 bits, which bring the state
-lane to 183 bits, held in macros 128 and 64 bits wide. The test against half the maximum compares
-what is left with the live maximum shifted by 7 bits. It runs beside the compare with
-``deficit_start``, so the write-back path grows by one select.
+allowance as an open slot, and the grant step keeps the part of it beyond ``deficit_start`` (the
+excess of this pass) when that part is above ``deficit_start`` and at most half the maximum, and
+otherwise no more than ``deficit_start``. So a T-CONT whose share lies just below its maximum
+takes in the next frame what a frame with a high level offered beyond the maximum, while one that
+its maximum caps in every frame never builds a rest beyond one pass. A whole grant of the maximum
+with demand left treats what is left of its allowance the same way. The assured sweep copies every
+slot's deficit into ``deficit_start`` in the state lane for this. The field takes 24 bits, which
+bring the state lane to 183 bits, held in macros 128 and 64 bits wide. The excess comes from one
+subtractor, and its compares with half the maximum (the live maximum shifted by 7 bits) and with
+``deficit_start`` sit beside the existing compare, off the room loop.
 
 The cases that shaped these rules are in the design review, and the measured deviations from the
 targets are in the README and the known issues.

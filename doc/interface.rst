@@ -763,18 +763,24 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
   (M <= x and D > x), the deficit becomes k(A). Any other slot of weight above 0 keeps its
   deficit, and a slot of weight 0 has its deficit set to 0.
 
-Here k(r), the rest that a slot at its maximum with demand left keeps, is r when 2 * r <= 256 * M
-(the rest is at most half the maximum), and the lesser of r and d_s otherwise.
+Here k(r) is what a slot at its maximum with demand left keeps of a rest r. It is r when
+r <= d_s. Otherwise the part e = r - d_s is the excess that this pass offered beyond what the slot
+carried into it, and k(r) is e when e > d_s and 2 * e <= 256 * M (at most half the maximum), and
+d_s otherwise.
 
 A T-CONT whose share lies just below its maximum reaches the maximum in frames whose quanta run
-high and stays below it in the others. What the high frames offered beyond the maximum is owed to
-it, and it takes it in the next frame that falls short. So a rest of up to half the maximum is
-kept whole, and later quanta of the pass add to it under the same rule. For example, a T-CONT of
-weight 8 with a maximum of 32 words, at a level that alternates between 4.28 and 3.63 words per
-unit of weight, takes 32 words in the high frames and keeps the 2.25 words beyond them. The next
-frame offers it 29.06 words more, so it takes 31 words there and keeps the fraction.
+high and stays below it in the others. What a high frame offered beyond the maximum is owed to
+it, and it takes it in the next frame that falls short. So the excess of one pass is kept, up to
+half the maximum, and later quanta of the pass add to it under the same rule. For example, a
+T-CONT of weight 8 with a maximum of 32 words and a deficit near 0, at a level that alternates
+between 4.28 and 3.63 words per unit of weight, takes 32 words in the high frames and keeps the
+2.24 words beyond them. The next frame offers it 29.04 words more, so it takes 31 words there and
+keeps the fraction. Only one pass's excess is kept, never the sum of several, because a T-CONT
+whose quanta run above its maximum in every frame has its maximum as its share, and a rest built
+up over many frames would be taken in a frame whose room a quiet window shortens, ahead of the
+others.
 
-A larger rest means that the quanta of the frame go well beyond the maximum, so the maximum is
+A larger excess means that the quanta of the frame go well beyond the maximum, so the maximum is
 the T-CONT's share and those quanta are not owed to it. It is then owed what it was owed when the
 pass began less what it took beyond the quanta of the pass, and never more, so it keeps the rest
 up to d_s. Its share can still lie below its maximum although one frame's grant reaches it (a
@@ -885,8 +891,8 @@ G = 16 and F = 38,880.
 
 The first map after reset has L = 0, so round 1 has E = 11,264, S = 0 and
 Q = floor(256 * 27,616 / 1,024) = 6,904 (26.97 words). A capped slot takes its 10 words and keeps
-a deficit of 0, its deficit when the rounds began, since the rest of its allowance (16.97 words)
-is above half its maximum. An uncapped one takes
+a deficit of 0, its deficit when the rounds began, since the excess of the pass (16.97 words) is
+above half its maximum. An uncapped one takes
 26 and keeps a deficit of 248. The round spends 11,264 words on extras, 10,000 on the capped
 slots and 624 on the others, and leaves R = 16,992 with W = 24, n = 24 and E = 0. Round 2 has
 Q = floor(256 * 17,016 / 24) = 181,504 (709 words). Each uncapped slot's allowance is 181,752, so
