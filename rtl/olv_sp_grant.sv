@@ -31,6 +31,7 @@ module olv_sp_grant
     input  logic      [DeficitW-1:0] deficit,
     input  logic      [DeficitW-1:0] deficit_start,
     input  logic      [   WordW-1:0] max_words,
+    input  logic                     keep_reserve,
     output sp_grant_t                grant,
 
     // The charge step takes the grant, for the checks only
@@ -98,14 +99,18 @@ module olv_sp_grant
   always_comb begin
     grant = '0;
     if (offer.probe) begin
-      grant.alloc = fits_q;
-      grant.data = fits_q ? fit_q.want : '0;
+      grant.alloc = fits_q && !keep_reserve;
+      grant.data = grant.alloc ? fit_q.want : '0;
       grant.deficit = deficit;
     end else if (offer.eligible) begin
       if (!fit_q.pass) begin
         grant.held = 1'b1;
         grant.deficit = offer.allowance;
         grant.again = 1'b1;
+      end else if (keep_reserve) begin
+        // Passed by to keep the reserve, as for want of room
+        grant.unfit   = 1'b1;
+        grant.deficit = offer.allowance;
       end else if (fits_q) begin
         grant.alloc = 1'b1;
         grant.data = fit_q.want;
@@ -167,7 +172,7 @@ module olv_sp_grant
         grant.data == fit_q.want);
 
   // A cut grants all that is left after the extras. A slot is passed by only when no record of
-  // it fits there, and keeps its allowance.
+  // it fits there or to keep the reserve, and keeps its allowance.
   olv_sp_grant_cut_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && grant.cut |-> grant.alloc && grant.data == room_q.avail && room_q.room_ok
@@ -176,8 +181,9 @@ module olv_sp_grant
   olv_sp_grant_unfit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && grant.unfit |-> !grant.alloc && !grant.cut && !grant.held && !grant.again
-        && fit_q.pass && !fits_q && grant.deficit == offer.allowance
-        && (!room_q.room_ok || room_q.avail < offer.need || room_q.avail == '0));
+        && fit_q.pass && grant.deficit == offer.allowance
+        && (keep_reserve || !fits_q && (!room_q.room_ok || room_q.avail < offer.need
+        || room_q.avail == '0)));
 
   olv_sp_grant_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)

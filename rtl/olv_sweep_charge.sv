@@ -105,6 +105,7 @@ module olv_sweep_charge
   localparam int unsigned OnuIndexW = (NumOnus > 1) ? $clog2(NumOnus) : 1;
   localparam int unsigned ExtrasW = WordW + 1;
   localparam int unsigned LeftW = ExtrasW + 2;
+  localparam int unsigned ReserveW = ExtrasW + 1;
 
   typedef struct packed {
     logic [SlotW-1:0]    slot;
@@ -141,6 +142,8 @@ module olv_sweep_charge
     logic [WordW-1:0]   rest;
     sp_fit_t            fit;
     onu_list_t          list;
+    logic               absorber;
+    logic               keep_reserve;
   } charge_stage_t;
 
   typedef struct packed {
@@ -163,6 +166,7 @@ module olv_sweep_charge
     logic                again;
     logic [ExtrasW-1:0]  extras;
     logic [DeficitW-1:0] product;
+    logic                burst_open;
   } post_stage_t;
 
   typedef struct packed {
@@ -213,6 +217,15 @@ module olv_sweep_charge
   tc_state_t                       state_new;
   onu_list_t                       list_new;
   link_entry_t   [LinkHistory-1:0] history;
+
+  // Reserve for a burst that can take the rest
+  logic          [      WordW-1:0] overhead_largest;
+  logic          [   ReserveW-1:0] reserve;
+  logic                            absorber_closed;
+  logic                            absorber_open;
+  logic                            reserve_hold;
+  logic                            settled_absorber;
+  logic          [    LeftW+1-1:0] reserve_left;
 
   // Write-back stage
   post_stage_t                     post_d;
@@ -395,6 +408,7 @@ module olv_sweep_charge
       .deficit      (offer_q.state.deficit),
       .deficit_start(offer_q.state.deficit_start),
       .max_words    (offer_q.conf.max_words),
+      .keep_reserve (charge_q.keep_reserve),
       .grant        (surplus_grant),
       .fire         (fire)
   );
@@ -421,6 +435,14 @@ module olv_sweep_charge
     charge_d.fits = !room_left[LeftW-1];
     charge_d.rest = room_left[WordW-1:0];
     charge_d.fit = surplus_fit;
+
+    // A new burst for a slot that cannot take the rest must leave the reserve while an
+    // absorber's burst is still closed
+    reserve_left = (LeftW + 1)'(room) - (LeftW + 1)'(charge_d.extras) - (LeftW + 1)'(charge_want) -
+        (LeftW + 1)'(reserve);
+    charge_d.absorber = surplus_q.eligible && (ReserveW'(surplus_q.rem_least) >= reserve);
+    charge_d.keep_reserve = (mode == SweepSurplus) && reserve_hold && !charge_d.open &&
+        !charge_d.absorber && (ReserveW'(room) >= reserve) && reserve_left[LeftW];
 
     // Heads still on their way to the SRAM, newest last
     charge_d.list = offer_q.list;
@@ -511,6 +533,7 @@ module olv_sweep_charge
     post_d.again         = surplus_grant.again;
     post_d.extras        = charge_q.extras;
     post_d.product       = offer_q.product;
+    post_d.burst_open    = charge_q.open || link;
     if (mode == SweepSurplus) begin
       post_d.state.deficit = surplus_grant.deficit;
     end
@@ -692,6 +715,49 @@ module olv_sweep_charge
 
   assign busy = offer_valid || charge_valid || post_valid || post_link;
 
+  // Reserve: G and the extras of the largest new burst
+  always_comb begin
+    overhead_largest = '0;
+    for (int profile = 0; profile < Config.num_profile; profile++) begin
+      if (overhead[profile] > overhead_largest) overhead_largest = overhead[profile];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve <= '0;
+    end else begin
+      reserve <= ReserveW'(sched.min_grant) + ReserveW'(overhead_largest) + ReserveW'(PloamWords + 1);
+    end
+  end
+
+  // Absorbers after the assured sweep, and whether one has its burst open. A surplus grant to an
+  // absorber opens its burst and ends the hold for the pass.
+  assign settled_absorber = post_q.eligible && surplus_eligible(
+      post_q.conf, post_q.state
+  ) && (ReserveW'(post_q.state.demand - post_q.state.grant) >= reserve) &&
+      (ReserveW'(post_q.conf.max_words - post_q.state.grant) >= reserve);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      absorber_closed <= 1'b0;
+      absorber_open   <= 1'b0;
+    end else if (fixed_start) begin
+      absorber_closed <= 1'b0;
+      absorber_open   <= 1'b0;
+    end else begin
+      if (visit_take && mode == SweepAssured && settled_absorber) begin
+        if (post_q.burst_open) absorber_open <= 1'b1;
+        else absorber_closed <= 1'b1;
+      end
+      if (fire && mode == SweepSurplus && alloc && charge_q.absorber) begin
+        absorber_open <= 1'b1;
+      end
+    end
+  end
+
+  assign reserve_hold = absorber_closed && !absorber_open;
+
   // Assertions
 `ifndef SYNTHESIS
   logic [Config.num_tcont-1:0]            linked;
@@ -751,7 +817,8 @@ module olv_sweep_charge
   olv_sweep_charge_unfit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && mode == SweepSurplus && surplus_grant.unfit |-> !alloc && !link && !post_d.again
-          && (ExtrasW + 1)'(room) < cut_bound && post_d.state.deficit == surplus_q.allowance);
+          && ((ExtrasW + 1)'(room) < cut_bound || charge_q.keep_reserve)
+          && post_d.state.deficit == surplus_q.allowance);
 
   olv_sweep_charge_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

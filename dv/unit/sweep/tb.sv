@@ -435,6 +435,7 @@ module tb;
     int held_passed;
     int cut_grants;
     int unfit;
+    int reserve_passes;
     int gathered;
     int cut_on_record;
     int probe_drains;
@@ -472,6 +473,8 @@ module tb;
   int      m_last_join       [NumOnu];
   bit      m_shortfall;
   bit      m_open            [NumOnu];
+  bit      m_absorber_closed;
+  bit      m_absorber_open;
   bit      m_fixed_open      [NumOnu];
   bit      m_armed           [NumOnu];
   bit      m_charged         [NumOnu];
@@ -724,9 +727,24 @@ module tb;
     image_tc[slot].state.deficit = '0;
   endfunction
 
+  // Reserve for a burst that can take the rest: G and the extras of the largest new burst
+  function automatic int reserve_words();
+    int largest = 0;
+    for (int profile = 0; profile < Config.num_profile; profile++)
+    largest = max2(largest, int'(overhead[profile]));
+    return int'(sched.min_grant) + largest + PloamWords + 1;
+  endfunction
+
+  function automatic bit absorber(input slot_t view);
+    return sp_ref::open_for_surplus(view) && sp_ref::demand_left(view) >= reserve_words() &&
+        sp_ref::maximum_left(view) >= reserve_words();
+  endfunction
+
   function automatic void model_fixed();
     m_room = max2(FrameWords - int'(prefix), 0);
     m_shortfall = 1'b0;
+    m_absorber_closed = 1'b0;
+    m_absorber_open = 1'b0;
     m_weight = 0;
     m_count = 0;
     for (int onu = 0; onu < NumOnu; onu++) begin
@@ -813,6 +831,10 @@ module tb;
         end
       end
       if (sp_ref::open_for_surplus(view_of(slot))) model_level_sums(slot);
+      if (absorber(view_of(slot))) begin
+        if (m_open[onu_of(slot)]) m_absorber_open = 1'b1;
+        else m_absorber_closed = 1'b1;
+      end
     end
   endfunction
 
@@ -897,6 +919,26 @@ module tb;
             extras_of(
                 slot)
         );
+
+        // While an absorber's burst is closed and none is open, a new burst for any other slot
+        // must leave the reserve, or the slot is passed by
+        if (result.alloc && m_absorber_closed && !m_absorber_open && !m_open[onu_of(
+                slot
+            )] && !absorber(
+                view
+            ) && m_room >= reserve_words() && (result.cut || m_room - extras_of(
+                slot
+            ) - int'(result.data) < reserve_words())) begin
+          reach.reserve_passes++;
+          result.alloc = 1'b0;
+          result.cut   = 1'b0;
+          result.data  = 0;
+          if (!result.probe) begin
+            result.unfit   = 1'b1;
+            result.deficit = result.allowance;
+          end
+        end
+        if (result.alloc && absorber(view)) m_absorber_open = 1'b1;
         if (result.probe && result.alloc) reach.probes++;
         if (result.held) reach.held++;
         if (open_turn && result.open) reach.open_turns++;
