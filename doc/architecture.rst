@@ -321,6 +321,13 @@ so such a slot could not be served by a later round of it anyway, and keeping it
 extras in the next quantum would shrink that quantum for the slots that can use it. A cut
 always takes the room to 0, so the rounds end at a cut exactly when they run out of room.
 
+The charge step also keeps room for an absorber, a slot that can take G plus the largest burst's
+extras. Its write-back stage notes, during the assured sweep, whether an absorber was left with
+its burst closed and whether one has it open. While only the first holds, the first cycle of the
+charge step subtracts a registered reserve from the room left after the extras and the candidate,
+alongside the fit subtraction, and a new burst for a slot that is not an absorber that would leave
+less is passed by. The first surplus grant to an absorber clears the hold for the pass.
+
 A slot stopped by its maximum with demand left keeps gathering. The stage offers it the same
 allowance as an open slot, and the grant step keeps the part of it beyond ``deficit_start`` (the
 excess of this pass) when that part is above ``deficit_start`` and at most half the maximum, and
