@@ -792,20 +792,25 @@ met in full and at G or more is owed nothing more, and its deficit is cleared.
 
 A slot passed by for want of room keeps its allowance for later frames, and the room that it
 cannot use goes to the slots after it. Within the pass it does lose that room to them, so a slot
-late in the ring can be passed by more often than one early in it.
-
-We keep a reserve of G plus the extras of the largest new burst (the largest live profile
-overhead, 12 PLOAMu words and one DBRu word). Call an open slot an absorber when its remaining
-demand and its remaining maximum are both at least the reserve. When the assured sweep leaves an
-absorber whose burst is closed and no absorber whose burst is open, and R is at least the reserve,
-a surplus grant or probe that opens a burst for a slot that is not an absorber is made only when
-it leaves at least the reserve. Otherwise the slot is passed by for want of room, as above. The
-hold ends for the pass at the first surplus grant to an absorber. Absorbers are judged at their
-assured visit and again at each surplus visit, with the grants made so far. It is left out of W, E and the
+late in the ring can be passed by more often than one early in it. It is left out of W, E and the
 count n of the next round (see `Later rounds`_), because the room only falls during a pass and
 the slot cannot be served by a later round of it. Room that only slots passed by for want of
-room could use stays idle, and it is less than G plus one burst's extras. While an absorber's
-burst is closed the reserve keeps that room for the absorber, which then takes the rest.
+room could use stays idle, and it is less than G plus one burst's extras.
+
+So that such room does not stay idle while a slot that could use it waits behind others, we keep a
+reserve of G plus the extras of the largest new burst (the largest live profile overhead, 12 PLOAMu
+words and one DBRu word). Call an open slot an absorber when its remaining demand and its remaining
+maximum are both at least the reserve. Absorbers are judged at their assured visit and again at each
+surplus visit, with the grants made so far. When the assured sweep leaves an absorber whose burst is
+closed and no absorber whose burst is open, the pass holds the reserve: while R is at least the
+reserve, a surplus grant or probe that opens a burst for a slot that is not an absorber is made only
+when it leaves at least the reserve, and otherwise the slot is passed by for want of room, as above.
+The hold ends for the pass at the first surplus grant to an absorber, whose open burst can then take
+the rest of the room in that round or a later one. For example, with bursts of 360 extra words and G
+= 16, 100 T-CONTs capped at 25 words on ONUs of their own ahead of four unlimited ones would leave
+370 words without the reserve, too few for an unlimited T-CONT's new burst. With the reserve of 388
+words the last capped T-CONTs are passed by instead, and the first unlimited one opens its burst and
+fills the map.
 
 The surplus rounds end the moment a grant or a probe brings R to 0. The round then in progress is
 unfinished unless that happened at slot N-1, with P where the last grant left it. A probe does
@@ -938,9 +943,9 @@ Call the words of a map not spent on overhead or quiet windows its data room. Ev
 map, the first after a commit included, grants at least 99% of its data room, whatever the weights
 and maxima, when all of the following hold:
 
-* The minimum grant plus one burst's extras is below 1% of the data room, unless an absorber
-  (see `Grants of one visit`_) is left open after the assured sweep. Without one, a slot passed by
-  for want of room can leave that much unused.
+* The minimum grant plus one burst's extras is below 1% of the data room, or the assured sweep
+  leaves an absorber (see `Grants of one visit`_). Without one, a slot passed by for want of room
+  can leave that much unused.
 * Every T-CONT that takes surplus has a share of at least G words a frame, or its whole remaining
   demand or maximum. T-CONTs held below G gather their quanta without using them, and four fresh
   rounds can end with their allowances still short of G and room idle.

@@ -147,18 +147,6 @@ in ``ARGS``.
    * - The third entry of the sweep's counted-flag history is reached by no test
      - The entry count follows from the pipeline bound. With two entries no test fails, with one
        the flag assertion and the sweep unit test catch the wrong E.
-   * - Fallback map at the latest deadline under the intake limit (``traffic_fallback``): it
-       does not end before the next strobe
-     - With the deadline at 35,000 and no intake, the fallback map of 1,024 records ends in cycle
-       37,059 in both builds (``make test VARIANT=sr TEST=fallback_latest``, and ``VARIANT=co``).
-       Each stored record or hint takes a T-CONT table cycle from the pack, so 2N status records
-       arriving from the deadline on move the end to cycle 39,102 in the sr build, and 2N records
-       with the 1,807 hints that still fit in the frame move it to cycle 40,909 in the co build.
-       These ends were measured with the strobe moved 8,000 cycles later. Under this traffic the
-       map ends 4,102 cycles after the deadline in sr, and 7,174 in co when all 3N hints follow the
-       records, so it ends before the strobe only for a deadline of at most 34,777 (sr) or 31,705
-       (co). Deadlines of 34,700 and 31,650 were seen to hold and 34,780 and 31,720 to miss, each
-       run with ``ARGS=+deadline=<cycle>``. Both tests stay in the regression as ``known:``.
    * - The weighted-product pairing check in ``olv_sweep_weigh`` repeats the design's rule for
        choosing the quantum
      - It checks the pipeline and the pairing of product and slot, not the rule itself, which
