@@ -1298,6 +1298,16 @@ package olv_model_pkg;
           candidate == live_tcont[slot].max_words - granted;
     endfunction
 
+    // What a slot at its maximum with demand left keeps of a rest
+    function int kept_at_maximum(int slot, int rest);
+      int start = deficit_start[slot];
+      int excess = rest - start;
+      longint max_fraction = longint'(FractionScale) * live_tcont[slot].max_words;
+      if (rest <= start) return rest;
+      if (excess > start && 2 * longint'(excess) <= max_fraction) return excess;
+      return start;
+    endfunction
+
     // Extras that the first allocation of a slot will cost, each closed burst once per sum
     function int pending_extras_of(int slot, ref bit counted[]);
       model_tcont_conf_t conf = live_tcont[slot];
@@ -1530,10 +1540,10 @@ package olv_model_pkg;
           slot_state[slot].surplus += words;
         end
 
-        // Whole remaining maximum with demand left keeps up to what it was owed when the rounds
-        // began; whole demand below G keeps up to one more such grant
+        // Whole remaining maximum with demand left keeps one pass's excess or what it was owed
+        // when the rounds began; whole demand below G keeps up to one more such grant
         if (words == max_words - granted && demand - granted > words)
-          slot_state[slot].deficit = min2(allowance - FractionScale * words, deficit_start[slot]);
+          slot_state[slot].deficit = kept_at_maximum(slot, allowance - FractionScale * words);
         else if (words == demand - granted && granted + words >= min_grant)
           slot_state[slot].deficit = 0;
         else if (words == demand - granted)
@@ -1542,8 +1552,8 @@ package olv_model_pkg;
       end else if (conf.weight == 0) begin
         slot_state[slot].deficit = 0;
       end else if (max_words <= granted && demand > granted) begin
-        // Stopped at its maximum with demand left: gathering up to what it was owed at the start
-        slot_state[slot].deficit = min2(allowance, deficit_start[slot]);
+        // Stopped at its maximum with demand left
+        slot_state[slot].deficit = kept_at_maximum(slot, allowance);
       end
     endfunction
 
