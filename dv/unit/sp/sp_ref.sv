@@ -19,6 +19,17 @@ package sp_ref;
     int unsigned deficit_start;
   } slot_t;
 
+  // Which case of k(r) set the deficit of a slot at its maximum with demand left
+  typedef enum int unsigned {
+    KeptNone,
+    KeptRest,
+    KeptExcess,
+    KeptStartSmallExcess,
+    KeptStartLargeExcess
+  } kept_e;
+
+  localparam int unsigned NumKept = 5;
+
   typedef struct {
     bit          probe;
     bit          open;
@@ -30,6 +41,7 @@ package sp_ref;
     bit          joins;
     bit          cut;
     bit          unfit;
+    kept_e       kept;
   } visit_t;
 
   function automatic longint unsigned saturate(input longint unsigned value);
@@ -77,6 +89,25 @@ package sp_ref;
     );
   endfunction
 
+  // k(r): what a slot at its maximum with demand left keeps of a rest r. Past d_s, the excess of
+  // the pass is kept when it is above d_s and at most half the maximum, and d_s otherwise.
+  function automatic kept_e kept_case(input slot_t slot, input longint unsigned rest);
+    longint unsigned excess;
+    if (rest <= slot.deficit_start) return KeptRest;
+    excess = rest - slot.deficit_start;
+    if (excess <= slot.deficit_start) return KeptStartSmallExcess;
+    if (2 * excess > 256 * longint'(slot.maximum)) return KeptStartLargeExcess;
+    return KeptExcess;
+  endfunction
+
+  function automatic longint unsigned kept_at_maximum(input slot_t slot,
+                                                      input longint unsigned rest);
+    kept_e kept = kept_case(slot, rest);
+    if (kept == KeptRest) return rest;
+    if (kept == KeptExcess) return rest - slot.deficit_start;
+    return slot.deficit_start;
+  endfunction
+
   // One visited slot of a surplus round. The room is R before the visit and the extras are the
   // cost of a first allocation to this slot beyond its data words. The open turn is set for the
   // slot at the resume pointer of a finishing round whose round was cut at that slot.
@@ -110,13 +141,14 @@ package sp_ref;
     allowance = open_turn ? longint'(slot.deficit) :
         allowance_at(slot.deficit, slot.weight, quantum);
 
-    // A slot stopped at its maximum with demand left gathers up to its deficit at the start of
-    // the rounds. Any other stopped slot keeps what it is owed, unless its weight is 0.
+    // A slot stopped at its maximum with demand left keeps k(A). Any other stopped slot keeps
+    // what it is owed, unless its weight is 0.
     if (!open_for_surplus(slot)) begin
       if (slot.weight == 0) result.deficit = 0;
-      else if (maximum_left(slot) == 0 && demand_left(slot) > 0)
-        result.deficit = int'(least(allowance, slot.deficit_start));
-      else result.deficit = slot.deficit;
+      else if (maximum_left(slot) == 0 && demand_left(slot) > 0) begin
+        result.deficit = int'(kept_at_maximum(slot, allowance));
+        result.kept = kept_case(slot, allowance);
+      end else result.deficit = slot.deficit;
       return result;
     end
 
@@ -147,12 +179,12 @@ package sp_ref;
     result.alloc = 1;
     result.data = int'(grant);
 
-    // A whole grant of the maximum with demand left keeps up to the deficit the rounds started
-    // with. One of the demand clears the deficit once the record meets G, and below G keeps up
-    // to one more such grant.
+    // A whole grant of the maximum with demand left keeps k of the rest. One of the demand clears
+    // the deficit once the record meets G, and below G keeps up to one more such grant.
     rest = allowance - 256 * grant;
     if (grant == maximum_left(slot) && demand_left(slot) > grant) begin
-      rest = least(rest, slot.deficit_start);
+      result.kept = kept_case(slot, rest);
+      rest = kept_at_maximum(slot, rest);
     end else if (grant == demand_left(slot)) begin
       whole = longint'(slot.words) + grant >= min_grant;
       rest  = whole ? 0 : least(rest, 256 * grant);

@@ -202,6 +202,7 @@ module tb;
   int unsigned     fresh_after_finishing;
   int unsigned     passed_visits;
   int unsigned     unfit_visits;
+  int unsigned     kept_hits              [    NumKept];
   int unsigned     later_rounds           [  MaxRounds];
   int unsigned     rule_hits              [          4];
 
@@ -669,6 +670,7 @@ module tb;
             extras
         );
         if (outcome.held) held_visits++;
+        kept_hits[outcome.kept]++;
         unfit = outcome.unfit;
         if (unfit) begin
           unfit_visits++;
@@ -1168,22 +1170,22 @@ module tb;
     sums_t sums;
 
     // The worked example of the specification: the first map after reset, the step down, the
-    // step up, and then a population that stays at the level. F is in 1/256 of a word, and every
-    // capped slot keeps a deficit of 2,560.
+    // step up, and then a population that stays at the level. F is in 1/256 of a word. Every
+    // capped slot adds 2,560 to F and keeps a deficit of 0, because its excess in every pass is
+    // above half its maximum.
     plan.push_back(ended(16_992, 0, 24, 0, 0));
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("example, first map", assured(38_880, 11_264, 1024, 0, 0, 0, 0), plan, 6_904, 188_152);
     plan.push_back(ended(0, 0, 0, 0, 0));
-    directed("example, second map", assured(
-             38_880, 11_264, 1024, 2_560_000 + 24 * 248, 7_081_600, 24, 11_264), plan, 187_656,
-             187_656);
+    directed("example, second map", assured(38_880, 11_264, 1024, 24 * 248, 7_081_600, 24, 11_264),
+             plan, 187_656, 187_656);
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("example, third map", assured(
-             38_880, 11_264, 1024, 2_560_000, 2_560_000 + 24 * 187_656, 24, 11_264), plan, 187_904,
+             38_880, 11_264, 1024, 0, 2_560_000 + 24 * 187_656, 24, 11_264), plan, 187_904,
              187_904);
     plan.push_back(ended(0, 0, 0, 0, 0));
     directed("example, fourth map", assured(
-             38_880, 11_264, 1024, 2_560_000, 2_560_000 + 24 * 187_904, 24, 11_264), plan, 187_904,
+             38_880, 11_264, 1024, 0, 2_560_000 + 24 * 187_904, 24, 11_264), plan, 187_904,
              187_904);
 
     // Step up with a fraction in F, and a step up past the top of the field
@@ -1303,7 +1305,21 @@ module tb;
       $error(
           "rounds: no open turn, held visit, passed-over slot or slot passed by for want of room");
     end
+    report_kept("rounds", 1);
   endtask
+
+  // Every case of what a slot at its maximum with demand left keeps
+  function automatic void report_kept(input string label, input bit required);
+    kept_e kept;
+    for (int unsigned index = KeptRest; index < NumKept; index++) begin
+      kept = kept_e'(index);
+      $display("%s: deficits kept at the maximum by %s: %0d", label, kept.name(), kept_hits[index]);
+      if (required && kept_hits[index] == 0) begin
+        errors++;
+        $error("%s: no deficit kept at the maximum by %s", label, kept.name());
+      end
+    end
+  endfunction
 
   // Surplus of every T-CONT in every window of FairFrames frames against its weighted share.
   // A frame's share of a T-CONT is its max-min fair part of the surplus given to all T-CONTs in
@@ -1454,6 +1470,7 @@ module tb;
         $error("fairness %s: a map granted only %0.2f%% of its room", labels[index], 100.0 * fill);
       end
     end
+    report_kept("fair", 0);
   endtask
 
   initial begin
@@ -1497,6 +1514,7 @@ module tb;
     fresh_after_finishing = 0;
     passed_visits = 0;
     unfit_visits = 0;
+    foreach (kept_hits[index]) kept_hits[index] = 0;
     foreach (round_hist[index]) round_hist[index] = 0;
     foreach (later_rounds[index]) later_rounds[index] = 0;
     foreach (rule_hits[index]) rule_hits[index] = 0;

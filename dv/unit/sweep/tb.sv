@@ -436,6 +436,10 @@ module tb;
     int cut_grants;
     int unfit;
     int gathered;
+    int kept_rest;
+    int kept_excess;
+    int kept_small_excess;
+    int kept_large_excess;
     int cut_on_record;
     int probe_drains;
     int level_passing;
@@ -899,6 +903,13 @@ module tb;
         );
         if (result.probe && result.alloc) reach.probes++;
         if (result.held) reach.held++;
+        case (result.kept)
+          sp_ref::KeptRest: reach.kept_rest++;
+          sp_ref::KeptExcess: reach.kept_excess++;
+          sp_ref::KeptStartSmallExcess: reach.kept_small_excess++;
+          sp_ref::KeptStartLargeExcess: reach.kept_large_excess++;
+          default: ;
+        endcase
         if (open_turn && result.open) reach.open_turns++;
         if (result.cut && result.alloc) reach.cut_grants++;
         unfit = result.unfit;
@@ -1802,6 +1813,10 @@ module tb;
              "slots at or past the resume pointer", reach.level_open_turns, "open turns");
     $display("reached: %0d finishing rounds, %0d slots passed over, %0d %s", reach.finishing_rounds,
              reach.passed_slots, reach.gathered, "visits gathering at the maximum");
+    $display("reached: kept at the maximum, %0d rests, %0d excesses, %0d %s, %0d %s",
+             reach.kept_rest, reach.kept_excess, reach.kept_small_excess,
+             "starting deficits over a small excess", reach.kept_large_excess,
+             "starting deficits over a large excess");
     $display("reached: extras %0d %s, %0d %s, %0d %s, %0d %s, %0d %s, %0d %s", reach.extras_fresh,
              "fresh rounds owing extras", reach.extras_same_onu,
              "joins right behind a slot of the same closed burst", reach.extras_opened_later,
@@ -1823,7 +1838,9 @@ module tb;
              rule_hits[0], rule_hits[1], rule_hits[2], "by the fallback", rule_hits[3]);
     if (test == "sweep_steady" && (rule_hits[0] == 0 || rule_hits[1] == 0 || reach.gathered == 0 ||
         reach.extras_passed == 0 ||
-        reach.level_finish_slots == 0 || reach.level_short == 0 || reach.later_rounds == 0)) begin
+        reach.level_finish_slots == 0 || reach.level_short == 0 || reach.later_rounds == 0 ||
+        reach.kept_rest == 0 || reach.kept_excess == 0 || reach.kept_small_excess == 0 ||
+        reach.kept_large_excess == 0)) begin
       errors++;
       $error("sweep_steady missed a scenario");
     end
