@@ -4,14 +4,15 @@ Design review
 The plan was reviewed before any RTL was written, with only the requirements and the plan at
 hand, by working concrete cases through it. A second set of cases came later from a
 reading of the plan against the requirements. Each case below held against the design of its time.
-The fix is in the specification and the RTL, except for three open cases whose rows give the reason
+The fix is in the specification and the RTL, except for the open cases whose rows give the reason
 there is none, and the last column names the test or run that covers it. Where a later row changes
 a rule, the later row holds. The later rows come from a code review of the first release and from
 the tests written for it. The eight after those come from the review of the surplus redesign of
 release 1.1 (the first five) and from the tests that measured it. The next five come from cases run
 at the block's ports after release 1.1, and the last four from a review of the rules that those
-cases brought in, three of which stay open and are listed in the known issues. The last row comes
-from a test of passes cut near the end of their fixed sweep. Tests run with
+cases brought in, three of which stay open and are listed in the known issues. The row after
+them comes from a test of passes cut near the end of their fixed sweep, and the last five from a
+second set of cases run at the block's ports, one of which stays open. Tests run with
 ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
@@ -373,3 +374,53 @@ The other three were gaps in the specification, which now settles them.
        abandon cycle. The assertion now allows that order only, and a sweep assertion checks that
        a write-back clears no other status lane outside the abandon cycle.
      - ``ploam_abandon``
+   * - A T-CONT of weight 7 with a maximum of 32 words and a share of about 30.5 words a frame,
+       among T-CONTs of weights 1 to 16 with many low maxima, took its maximum in one map and 24
+       to 29 words in the next and ended 97 words behind its share over 64 maps (3.46 quanta).
+     - high
+     - A slot at its maximum with demand left keeps the excess that the pass offered beyond its
+       deficit at the start of the rounds when that excess is larger than the deficit and at most
+       half the maximum, and the deficit at the start otherwise. A share just below the maximum is
+       then made up in the next frame, while a capped T-CONT never carries more than one pass's
+       excess. Keeping every rest up to half the maximum let a capped T-CONT build one over many
+       frames and spend it in frames that a quiet window shortens (``fairness_mixed`` 1.34
+       quanta), and a bound of one maximum let the weight-255 case above bank its whole maximum.
+     - ``fairness_near_grant`` 2, 3 and 5 with ``+mixed`` (0.97 to 0.99 quanta),
+       ``fairness_mixed``, ``fairness_weight_commit``, the sp and sweep unit tests, which count
+       each case of the rule; ``fairness_rates_mixed`` still misses (known issues)
+   * - A minimum grant of 64 above a fair level of about 32 words, 1,024 weight-1 T-CONTs and the
+       strobe 500 to 2,000 cycles after ``map_done``: maps fill as little as 84.7%.
+     - medium
+     - None. Four sizings of the later rounds were tried, and each either missed the fill here or
+       lowered fill and fairness elsewhere. The miss is a known issue.
+     - ``surplus_held_level`` 1 to 3 (known failing lines)
+   * - The burst-extras case above with the strobe 500 to 2,000 cycles after ``map_done``: the
+       capped T-CONTs open their bursts first and leave 370 words, too few for a new burst of the
+       unlimited T-CONTs behind them, in some maps.
+     - medium
+     - While the assured sweep leaves an absorber (a slot whose remaining demand and maximum are
+       both at least G plus the extras of the largest new burst) with its burst closed and none
+       with its burst open, a surplus grant or probe that opens a burst for another slot must leave
+       that reserve, or the slot is passed by for want of room. The hold ends at the first grant
+       to an absorber. Polling in the next fixed sweep the last slot that a cut or a pass-by left
+       filled this population too, but not the first bad map, and it lowered another fill.
+     - ``surplus_extras_room`` 1 to 3 (100.000%), ``surplus_reserve``
+   * - A fallback map from the deadline of 35,000 with 2N status records arriving from the deadline
+       on: each record took a cycle of the T-CONT table ahead of the packer, and the map had no
+       ``map_done`` before the next strobe.
+     - high
+     - The status and hint lanes have an access path of their own, so the intake and the hint
+       port write beside the packer and commands, which never use those lanes. The sweeps, which
+       read and clear them, still wait for a blind write. The intake's queue, which only covered
+       a refused write, went with it.
+     - ``fallback_intake`` (sr, co, with hints and other deadlines), ``traffic_fallback``, the
+       arbiter proof
+   * - Quiet requests refused at the port in every cycle beside malformed QUIET_REQ writes back to
+       back, 1.5 rejections a cycle: the two-bit rejection backlog wrapped, the design's assertion
+       fired and QUIET_REJECT lost counts.
+     - medium
+     - The quiet-window table reports the number of rejections of each cycle, 0 to 2, and
+       QUIET_REJECT adds it, saturating. A clearing write in a cycle with events leaves the counter
+       at their number.
+     - ``quiet_reject_flood`` (sr, co, small sizes, with accepted requests among them), the cfg
+       unit test

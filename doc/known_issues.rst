@@ -100,14 +100,20 @@ in ``ARGS``.
        stops about one group, so the room left after the fourth stays idle. Every later map fills
        100%. The ``surplus_level`` line is ``known:``. ``surplus_cut`` prints that first map's
        figure without checking it and checks every later map.
-   * - A fair level below the minimum grant leaves up to 12% of the room idle
-       (``surplus_held_level``: 88.243% at worst in 120 maps, against 99%)
+   * - A fair level below the minimum grant leaves up to 15% of the room idle
+       (``surplus_held_level``: 88.243% at worst in 120 maps, and 84.682% with the strobe 500 to
+       2,000 cycles after ``map_done``, against 99%)
      - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a
        frame and is held most frames. The first fresh round steps down to 0 and the later rounds
        are sized over W and n of every open slot, held ones included, so four rounds hand out only
        the share of the T-CONTs already at G. The requirements ask for 99% under any overload,
        while the specification states its fill bound only where every T-CONT that takes surplus
-       has a share of at least G, which this population breaks. The line is ``known:``.
+       has a share of at least G, which this population breaks. Four sizings of the later rounds
+       were tried and none kept: leaving held slots out of W and n (100% here, but quanta of
+       thousands of words and one round spread over about 200 frames), held slots at half weight
+       (93.568%), a step from the round's own quantum like the first fresh round's (74.288%), and
+       the same step taken down over slots already at G only (99.373% here, but other populations
+       fell to 98.1% and fairness with mixed maxima to 3.25 quanta). The lines are ``known:``.
    * - Maxima nested in five groups leave the first overloaded map at 88.944%
        (``surplus_nested_first``, against 99%)
      - From a level of 0 each fresh round stops one group, and the fifth group would need a
@@ -119,19 +125,26 @@ in ``ARGS``.
        record of G on a new burst of 360 extra words, so the four unlimited T-CONTs are passed by
        and the words stay idle. One burst's extras is below 1% of the frame but 12% of the 2,980
        words that the target counts. The line is ``known:``.
-   * - Surplus fairness of T-CONTs whose share lies just below their maximum, weights 1 to 16
-       with 40% of the maxima between 4 and 40 words (``fairness_near_grant`` with ``+mixed``):
-       2.10 quanta at worst with seed 2, 1.20 to 1.26 with seeds 3 to 5, against one quantum
-     - A T-CONT stopped at its maximum gathers later quanta only up to its deficit at the start of
-       the rounds, so the quanta of the frames in which it reaches its maximum are not owed to it,
-       while its share over 64 frames lies below its maximum. Alloc-ID 1012 (weight 8, maximum
-       32) ends 67.2 words behind (1,980 surplus words against 2,047.2), and with seeds 3 to 5
-       the worst T-CONT is 23.9 to 46.0 words behind in the same way. The lines of seeds 2 to 5
+   * - Surplus fairness with weights 1 to 16 and 40% of the maxima between 4 and 40 words
+       (``fairness_near_grant`` with ``+mixed``): 1.00 quanta with seed 4, against one quantum
+     - The worst T-CONT (Alloc-ID 562, weight 2, unlimited, a share of 7.7 words a frame) is held
+       below G and ends 16.0 words ahead of its share (507 surplus words against 491.0), as in
+       ``surplus_aging``. The test holds every T-CONT to one quantum, as the requirements do,
+       while the specification allows a T-CONT whose share is below G up to G plus its weight
+       times the largest round quantum, less a word. Seeds 2, 3 and 5 pass (0.97 to 0.99 quanta).
+       The line of seed 4 is ``known:``.
+   * - Surplus fairness with small fixed and assured rates, overheads of 20 to 60 words and the
+       strobe 300 to 1,500 cycles after ``map_done`` (``fairness_rates_mixed``): 1.05 to 3.88
+       quanta with seeds 1 to 5, against one quantum
+     - With seed 3, Alloc-ID 684 (weight 4, maximum 17, G = 16, share 16.0 words a frame) takes
+       its maximum in most maps and nothing in about one map in eight, when its allowance has
+       fallen just below G, and ends 62.1 words behind (964 surplus words against 1,026.1). With
+       seed 4, Alloc-ID 704 (weight 3, maximum 11, share 11.0) ends 33.0 words behind, beyond even
+       the specification's allowance for a share below G (24.6 words). The other seeds' worst
+       T-CONTs, most of them unlimited with a share close to G, are 16.8 to 21.0 words from their
+       share, 1.05 to 1.27 quanta. Their records come in steps of at least G, which the one
+       quantum of the target does not leave room for at either end of the 64 frames. The lines
        are ``known:``.
-   * - The sweep unit test at full size does not reach its scenario of extras owed for
-       passed-over slots with seed 3 (``sweep_steady 3``)
-     - Under the passed-by and rounded-up rules a later round owes extras very rarely. Seed 3
-       stays as ``known:`` and seed 4, which reaches the scenario, runs beside it.
    * - Setup slack before placement is +290.5 ps for sr and +100.7 ps for co, and the co build
        has 29,961 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by a few hundred picoseconds or cells with small changes elsewhere in the RTL
