@@ -252,6 +252,13 @@ package olv_model_pkg;
     bit onu_ploam[];
     int first_allocations[$];
 
+    // Reserve held for an absorber, and what the latest pass did with it
+    int reserve_words;
+    bit reserve_hold;
+    bit latest_hold;
+    bit latest_hold_ended;
+    int latest_reserve_passed;
+
     // What the latest pass consumed and counted, and its state after the
     // fixed sweep, for a pass that turns out to have been cut short
     model_event_t pass_events[$];
@@ -1007,6 +1014,11 @@ package olv_model_pkg;
       first_quantum = 0;
       level_before = level;
       pass_shortfall = 0;
+      reserve_words = reserve_of();
+      reserve_hold = 0;
+      latest_hold = 0;
+      latest_hold_ended = 0;
+      latest_reserve_passed = 0;
       first_allocations.delete();
       pass_events.delete();
       assured_events.delete();
@@ -1257,6 +1269,46 @@ package olv_model_pkg;
         join_weight(slot, weight_sum, pending_extras, counted);
         gather_level(slot, counted_level);
       end
+      judge_hold();
+    endfunction
+
+    // Reserve: G plus the extras of the largest new burst
+    function int reserve_of();
+      int overhead = 0;
+      for (int profile = 0; profile < num_profile; profile++)
+      overhead = max2(overhead, live_overhead[profile]);
+      return live_param.min_grant + overhead + PloamOverheadWords + 1;
+    endfunction
+
+    // An open slot whose remaining demand and maximum can both take the reserve
+    function bit absorber(int slot);
+      int granted = slot_state[slot].grant;
+      return open_for_surplus(
+          slot
+      ) && slot_state[slot].demand - granted >= reserve_words &&
+          live_tcont[slot].max_words - granted >= reserve_words;
+    endfunction
+
+    // The pass holds the reserve when the assured sweep leaves an absorber with its burst closed
+    // and none with its burst open. The burst is taken as the sweep leaves it, so an absorber
+    // whose burst a later T-CONT of its ONU opens in the sweep counts as open.
+    function void judge_hold();
+      bit closed = 0;
+      bit open = 0;
+      for (int slot = 0; slot < num_tcont; slot++) begin
+        if (!absorber(slot)) continue;
+        if (onu_open[live_tcont[slot].onu]) open = 1;
+        else closed = 1;
+      end
+      reserve_hold = closed && !open;
+    endfunction
+
+    // While the pass holds the reserve and R can cover it, a new burst for a slot that is not an
+    // absorber must leave the reserve
+    function bit spends_reserve(int slot, int words, int extras);
+      if (!reserve_hold || room < reserve_words) return 0;
+      if (onu_open[live_tcont[slot].onu]) return 0;
+      return room - words - extras < reserve_words;
     endfunction
 
     // Surplus rounds
@@ -1406,6 +1458,7 @@ package olv_model_pkg;
       latest_rounds = 0;
       latest_start = resume;
       if (pass_shortfall || room == 0) return;
+      latest_hold   = reserve_hold;
       first_quantum = level_quantum();
       deficit_start = new[num_tcont];
       foreach (deficit_start[slot]) deficit_start[slot] = slot_state[slot].deficit;
@@ -1496,6 +1549,10 @@ package olv_model_pkg;
       begin
         int words = min2(min_grant, max_words);
         int extras = extras_of(slot);
+        if (spends_reserve(slot, words, extras)) begin
+          latest_reserve_passed++;
+          return;
+        end
         if (words + extras <= room) begin
           allocate(slot, words, extras, 0);
           slot_state[slot].probe = words;
@@ -1511,11 +1568,20 @@ package olv_model_pkg;
       if (open_for_surplus(slot)) begin
         int candidate = candidate_of(slot, allowance);
         int extras = extras_of(slot);
+        bit absorbs = absorber(slot);
         int words;
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
           slot_state[slot].deficit = allowance;
+          return;
+        end
+
+        // Passed by to keep the reserve
+        if (!absorbs && spends_reserve(slot, min2(candidate, room - extras), extras)) begin
+          slot_state[slot].deficit = allowance;
+          passed = 1;
+          latest_reserve_passed++;
           return;
         end
 
@@ -1538,6 +1604,10 @@ package olv_model_pkg;
         if (words > 0) begin
           allocate(slot, words, extras, 0);
           slot_state[slot].surplus += words;
+          if (absorbs && reserve_hold) begin
+            reserve_hold = 0;
+            latest_hold_ended = 1;
+          end
         end
 
         // Whole remaining maximum with demand left keeps one pass's excess or what it was owed
@@ -1734,6 +1804,24 @@ package olv_model_pkg;
     // began
     function int start_pointer();
       return latest_start;
+    endfunction
+
+    // Whether the latest pass's surplus rounds began holding the reserve, whether a grant to an
+    // absorber ended the hold, and how many visits it passed by to keep the reserve
+    function bit reserve_held();
+      return latest_hold;
+    endfunction
+
+    function bit reserve_hold_ended();
+      return latest_hold_ended;
+    endfunction
+
+    function int reserve_passed_count();
+      return latest_reserve_passed;
+    endfunction
+
+    function int reserve();
+      return reserve_words;
     endfunction
 
     // T-CONTs that the latest pass left open for surplus with a record below the minimum grant
