@@ -94,6 +94,7 @@ module tb;
   `include "tests_traffic.svh"
   `include "tests_defects.svh"
   `include "tests_floods.svh"
+  `include "tests_reserve.svh"
 
   initial begin
     string name;
@@ -115,6 +116,7 @@ module tb;
     if (!matched) run_traffic_test(name, matched);
     if (!matched) run_defect_test(name, matched);
     if (!matched) run_flood_test(name, matched);
+    if (!matched) run_reserve_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
