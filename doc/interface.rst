@@ -800,17 +800,18 @@ room could use stays idle, and it is less than G plus one burst's extras.
 So that such room does not stay idle while a slot that could use it waits behind others, we keep a
 reserve of G plus the extras of the largest new burst (the largest live profile overhead, 12 PLOAMu
 words and one DBRu word). Call an open slot an absorber when its remaining demand and its remaining
-maximum are both at least the reserve. Absorbers are judged at their assured visit and again at each
-surplus visit, with the grants made so far. When the assured sweep leaves an absorber whose burst is
-closed and no absorber whose burst is open, the pass holds the reserve: while R is at least the
-reserve, a surplus grant or probe that opens a burst for a slot that is not an absorber is made only
-when it leaves at least the reserve, and otherwise the slot is passed by for want of room, as above.
-The hold ends for the pass at the first surplus grant to an absorber, whose open burst can then take
-the rest of the room in that round or a later one. For example, with bursts of 360 extra words and G
-= 16, 100 T-CONTs capped at 25 words on ONUs of their own ahead of four unlimited ones would leave
-370 words without the reserve, too few for an unlimited T-CONT's new burst. With the reserve of 388
-words the last capped T-CONTs are passed by instead, and the first unlimited one opens its burst and
-fills the map.
+maximum are both at least the reserve. Absorbers are judged at their assured visit, with their burst
+open or closed as that visit leaves it, and again at each surplus visit, with the grants made so
+far. When the assured sweep has left an absorber whose burst was closed and none whose burst was
+open, the pass holds the reserve: while R is at least the reserve, a surplus grant or probe that
+opens a burst for a slot that is not an absorber is made only when it leaves at least the reserve,
+and otherwise the slot is passed by for want of room, as above. The hold ends for the pass at the
+first surplus grant to an absorber, whose open burst can then take the rest of the room in that
+round or a later one. An absorber held below G keeps the hold, so the room it cannot use yet stays
+idle in that pass. For example, with bursts of 360 extra words and G = 16, 100 T-CONTs capped at 25
+words on ONUs of their own ahead of four unlimited ones would leave 370 words without the reserve,
+too few for an unlimited T-CONT's new burst. With the reserve of 388 words the last capped T-CONTs
+are passed by instead, and the first unlimited one opens its burst and fills the map.
 
 The surplus rounds end the moment a grant or a probe brings R to 0. The round then in progress is
 unfinished unless that happened at slot N-1, with P where the last grant left it. A probe does

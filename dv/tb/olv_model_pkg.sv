@@ -1219,6 +1219,8 @@ package olv_model_pkg;
     // Assured sweep
 
     function void assured_sweep();
+      bit absorber_closed = 0;
+      bit absorber_open = 0;
       bit counted[] = new[num_onu];
       bit counted_level[] = new[num_onu];
       for (int slot = 0; slot < num_tcont; slot++) begin
@@ -1268,8 +1270,9 @@ package olv_model_pkg;
         end
         join_weight(slot, weight_sum, pending_extras, counted);
         gather_level(slot, counted_level);
+        note_absorber(slot, absorber_closed, absorber_open);
       end
-      judge_hold();
+      reserve_hold = absorber_closed && !absorber_open;
     endfunction
 
     // Reserve: G plus the extras of the largest new burst
@@ -1290,17 +1293,11 @@ package olv_model_pkg;
     endfunction
 
     // The pass holds the reserve when the assured sweep leaves an absorber with its burst closed
-    // and none with its burst open. The burst is taken as the sweep leaves it, so an absorber
-    // whose burst a later T-CONT of its ONU opens in the sweep counts as open.
-    function void judge_hold();
-      bit closed = 0;
-      bit open = 0;
-      for (int slot = 0; slot < num_tcont; slot++) begin
-        if (!absorber(slot)) continue;
-        if (onu_open[live_tcont[slot].onu]) open = 1;
-        else closed = 1;
-      end
-      reserve_hold = closed && !open;
+    // and none with its burst open, each judged with its burst as it stands at its own visit
+    function void note_absorber(int slot, ref bit closed, ref bit open);
+      if (!absorber(slot)) return;
+      if (onu_open[live_tcont[slot].onu]) open = 1;
+      else closed = 1;
     endfunction
 
     // While the pass holds the reserve and R can cover it, a new burst for a slot that is not an
@@ -1570,6 +1567,7 @@ package olv_model_pkg;
         int extras = extras_of(slot);
         bit absorbs = absorber(slot);
         int words;
+
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
