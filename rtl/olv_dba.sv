@@ -102,7 +102,6 @@ module olv_dba
   onu_entry_t                                    onu_rdata;
 
   // Intake and hints
-  logic                                          rpt_drained;
   logic                                          hint_drained;
   status_t                                       status_in;
   hint_t                                         hint_in;
@@ -208,7 +207,6 @@ module olv_dba
       .fs_frame      (fs_frame),
       .init_done     (init_done),
       .cfg_drained   (cfg_drained),
-      .rpt_drained   (rpt_drained),
       .hint_drained  (hint_drained),
       .commit_pending(commit_pending),
       .commit_done   (commit_done),
@@ -337,7 +335,6 @@ module olv_dba
       .tc_valid    (tc_valid[TcReqIntake]),
       .tc_req      (tc_req[TcReqIntake]),
       .tc_gnt      (tc_gnt[TcReqIntake]),
-      .drained     (rpt_drained),
       .events      (events_rpt)
   );
 

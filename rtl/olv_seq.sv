@@ -25,7 +25,6 @@ module olv_seq
     // Done and status from the units
     input logic init_done,
     input logic cfg_drained,
-    input logic rpt_drained,
     input logic hint_drained,
     input logic commit_pending,
     input logic commit_done,
@@ -79,7 +78,7 @@ module olv_seq
   logic                     late_build;
 
   assign accept = fs_strobe && init_done;
-  assign drained = cfg_drained && rpt_drained && hint_drained;
+  assign drained = cfg_drained && hint_drained;
   // A deadline in an abandon cycle belongs to the pass about to drain
   assign lost_now = lost_q || (deadline_hit && (hold_q ? target_q == PhDrain :
                                                 phase_q inside {PhDrain, PhCommit, PhFixed}));

@@ -18,7 +18,6 @@ module cfg_cmd_formal
     // Frame start and the other units
     input logic              fs_strobe,
     input logic [FrameW-1:0] fs_frame,
-    input logic              rpt_drained,
     input logic              hint_drained,
     input logic              sweep_done,
     input logic              surplus_done,
@@ -81,7 +80,6 @@ module cfg_cmd_formal
       .fs_frame      (fs_frame),
       .init_done     (init_done),
       .cfg_drained   (drained),
-      .rpt_drained   (rpt_drained),
       .hint_drained  (hint_drained),
       .commit_pending(commit_pending),
       .commit_done   (commit_done),

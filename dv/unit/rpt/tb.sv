@@ -2,7 +2,8 @@
 //
 // The demand update is checked case by case against a model written from the Demand section.
 // Intake and hints then run behind the real frame sequencer, and every SRAM write is checked in
-// order against the records and hints that the testbench itself accepted and tagged.
+// order against the records and hints that the testbench itself accepted and tagged. A status
+// record must be written in the cycle after its arrival.
 
 module tb;
   import olv_pkg::*;
@@ -434,7 +435,6 @@ module tb;
   logic                     rpt_tc_valid;
   tc_req_t                  rpt_tc_req;
   logic                     rpt_tc_gnt;
-  logic                     rpt_drained;
   events_t                  rpt_events;
   logic                     hint_tc_valid;
   tc_req_t                  hint_tc_req;
@@ -466,7 +466,6 @@ module tb;
       .fs_frame      (fs_frame),
       .init_done     (init_done),
       .cfg_drained   (1'b1),
-      .rpt_drained   (rpt_drained),
       .hint_drained  (hint_drained),
       .commit_pending(1'b0),
       .commit_done   (1'b0),
@@ -497,7 +496,6 @@ module tb;
       .tc_valid    (rpt_tc_valid),
       .tc_req      (rpt_tc_req),
       .tc_gnt      (rpt_tc_gnt),
-      .drained     (rpt_drained),
       .events      (rpt_events)
   );
 
@@ -524,8 +522,8 @@ module tb;
     int unsigned epoch;
   } write_t;
 
-  write_t      stat_expected   [$];
-  write_t      hint_expected   [$];
+  write_t      stat_expected      [$];
+  write_t      hint_expected      [$];
   int unsigned crc_expected;
   int unsigned crc_seen;
   int unsigned reject_expected;
@@ -535,9 +533,9 @@ module tb;
   int unsigned stat_in_strobe;
   int unsigned hint_in_strobe;
   int unsigned drain_exits;
-  int unsigned drain_ready;
+  int unsigned stat_due;
+  int unsigned stat_across_strobe;
   int unsigned hint_stalls;
-  bit          stat_old;
   bit          hint_old;
 
   // Frame of the current cycle as the specification defines it: the strobe's cycle is its own
@@ -546,7 +544,6 @@ module tb;
   int unsigned epoch;
   int unsigned init_left;
   int unsigned init_delay;
-  bit          withhold_stat;
   bit          withhold_hint;
   bit          quiet_hints;
   bit          hint_taken;
@@ -604,8 +601,8 @@ module tb;
     return 1;
   endfunction
 
-  // Arbiter stand-in: intake first; a held-back intake grant only while the queue has room
-  assign rpt_tc_gnt  = rpt_tc_valid && !withhold_stat;
+  // Arbiter stand-in: the intake is granted whenever it asks, and hints go after it
+  assign rpt_tc_gnt  = rpt_tc_valid;
   assign hint_tc_gnt = hint_tc_valid && !rpt_tc_valid && !withhold_hint;
 
   always @(posedge clk or negedge rst_n) begin
@@ -622,20 +619,15 @@ module tb;
       // The port is open from the cycle after the first strobe
       if (quiet_hints && enabled && !hint_ready) hint_stalls++;
 
-      // With nothing older than the current frame outstanding, both units must report drained
-      stat_old = 0;
+      // With nothing older than the current frame outstanding, the hint port must report drained
       hint_old = 0;
-      foreach (stat_expected[index]) if (stat_expected[index].epoch != epoch) stat_old = 1;
       foreach (hint_expected[index]) if (hint_expected[index].epoch != epoch) hint_old = 1;
-      if (!stat_old) begin
-        if (stat_expected.size() >= 2) drain_ready++;
-        check(rpt_drained, "intake not drained with only current-frame records outstanding");
-      end
       if (!hint_old) begin
         check(hint_drained, "hint port not drained with only current-frame hints outstanding");
       end
 
       // Accept and tag exactly as the specification reads
+      stat_due = stat_expected.size();
       if (fs_strobe && init_done) begin
         enabled   = 1;
         frame_now = fs_frame;
@@ -659,7 +651,7 @@ module tb;
 
       // Observed writes, in order
       if (rpt_tc_valid && rpt_tc_gnt) begin
-        if (stat_expected.size() == 0) begin
+        if (stat_due == 0) begin
           check(0, "status write with no record outstanding");
         end else begin
           check(same_write(rpt_tc_req, stat_expected[0].req), $sformatf(
@@ -671,7 +663,10 @@ module tb;
           void'(stat_expected.pop_front());
         end
         stat_written++;
+        if (fs_strobe && init_done) stat_across_strobe++;
       end
+      check(stat_due == 0 || (stat_due == 1 && rpt_tc_valid && rpt_tc_gnt),
+            "status record not written in the cycle after its arrival");
       if (hint_tc_valid && hint_tc_gnt) begin
         if (hint_expected.size() == 0) begin
           check(0, "hint write with no hint outstanding");
@@ -698,7 +693,7 @@ module tb;
       // Nothing from before the strobe may wait when the sequencer leaves drain, which it does not
       // do in a strobe cycle
       if (phase == PhDrain && !phase_start && !abandon && !(fs_strobe && init_done) &&
-          rpt_drained && hint_drained) begin
+          hint_drained) begin
         drain_exits++;
         check(stat_expected.size() == 0 || stat_expected[0].epoch == epoch,
               "drain ended with an earlier frame's record unwritten");
@@ -740,8 +735,6 @@ module tb;
         hint.alloc_id = AllocW'($urandom_range(NumTcont * 3));
       end
 
-      // Outstanding records: the arrival register and the queue hold three
-      withhold_stat = hold_grants && (stat_expected.size() <= 2) && ($urandom_range(3) == 0);
       withhold_hint = hold_grants && ($urandom_range(3) == 0);
     end
   endtask
@@ -762,7 +755,6 @@ module tb;
   task automatic flush();
     int unsigned waited;
     st_valid = 1'b0;
-    withhold_stat = 1'b0;
     withhold_hint = 1'b0;
 
     waited = 0;
@@ -786,7 +778,6 @@ module tb;
     status = '0;
     hint_valid = 1'b0;
     hint = '0;
-    withhold_stat = 1'b0;
     withhold_hint = 1'b0;
     quiet_hints = 1'b0;
     hint_taken = 1'b0;
@@ -802,7 +793,8 @@ module tb;
     stat_in_strobe = 0;
     hint_in_strobe = 0;
     drain_exits = 0;
-    drain_ready = 0;
+    stat_due = 0;
+    stat_across_strobe = 0;
     hint_stalls = 0;
 
     // Demand update
@@ -813,7 +805,7 @@ module tb;
             "demand branch %s reached %0d times", hit_e'(index), hits[index]));
     end
 
-    // Records and hints during init are ignored, then full traffic with held grants
+    // Records and hints during init are ignored, then full traffic with held hint grants
     block_reset(20);
     traffic(TrafficCycles, 60, 50, 1'b1);
     flush();
@@ -826,7 +818,7 @@ module tb;
     flush();
     check(hint_stalls == 0, $sformatf("hint_ready low for %0d cycles", hint_stalls));
 
-    // Records at one a cycle, held back only by the real priority
+    // Records at one a cycle
     block_reset(5);
     traffic(TrafficCycles / 4, 100, 30, 1'b0);
     flush();
@@ -837,8 +829,8 @@ module tb;
           "HINT_REJECT %0d, expected %0d", reject_seen, reject_expected));
     check(stat_in_strobe > 100 && hint_in_strobe > 100, "records and hints in strobe cycles");
     check(drain_exits > 1000, "drain phases ended");
-    check(drain_ready > 1000, $sformatf(
-          "drained checked with records queued in %0d cycles", drain_ready));
+    check(stat_across_strobe > 100, $sformatf(
+          "%0d status writes of the previous frame in strobe cycles", stat_across_strobe));
 
     if (errors == 0) begin
       $display("rpt: %0d checks passed; %0d status and %0d hint writes, %0d drains", checks,

@@ -35,7 +35,6 @@ module tb;
   logic        [FrameW-1:0] fs_frame;
   logic                     init_done;
   logic                     cfg_drained;
-  logic                     rpt_drained;
   logic                     hint_drained;
   logic                     commit_pending;
   logic                     commit_done;
@@ -62,7 +61,6 @@ module tb;
       .fs_frame      (fs_frame),
       .init_done     (init_done),
       .cfg_drained   (cfg_drained),
-      .rpt_drained   (rpt_drained),
       .hint_drained  (hint_drained),
       .commit_pending(commit_pending),
       .commit_done   (commit_done),
@@ -269,7 +267,7 @@ module tb;
     case (now)
       PhInit: if (init_done) enter(PhIdle);
       PhDrain: begin
-        if (!was_start && cfg_drained && rpt_drained && hint_drained) begin
+        if (!was_start && cfg_drained && hint_drained) begin
           if (commit_pending) enter(PhCommit);
           else enter(PhFixed);
         end
@@ -550,7 +548,6 @@ module tb;
     gap = 0;
     for (int unsigned index = 0; index < RandomCycles; index++) begin
       cfg_drained = ($urandom_range(99) < 70);
-      rpt_drained = ($urandom_range(99) < 80);
       hint_drained = ($urandom_range(99) < 80);
       commit_pending = ($urandom_range(99) < 30);
       deadline_hit = ($urandom_range(99) < 3);
@@ -583,7 +580,6 @@ module tb;
     fs_frame = '0;
     deadline_hit = 1'b0;
     cfg_drained = 1'b1;
-    rpt_drained = 1'b1;
     hint_drained = 1'b1;
     commit_pending = 1'b0;
 
