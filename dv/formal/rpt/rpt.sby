@@ -1,11 +1,9 @@
-# Allocation-status intake at 4 T-CONTs, with an arbiter that may hold back the grant while the
-# two-entry queue has room (the top level always grants it).
-# prove: a write is requested exactly while an accepted record waits and the queue never
-#   overflows, a tracked record is written once, after every record accepted before it, to its
-#   slot and parity lane with its fields, drained is set exactly when no record of an earlier
-#   frame waits, and only a failed CRC counts. Unbounded, by PDR.
-# cover: a tracked record waits behind two others or is written straight away, and the queue is
-#   full across a parity change.
+# Allocation-status intake at 4 T-CONTs, granted whenever it asks as the memory's blind path does.
+# prove: a write is requested exactly for a record accepted in the cycle after its arrival, and
+#   goes to its slot and to the status lane of that cycle's parity with its fields; only a failed
+#   CRC counts. Unbounded, by PDR.
+# cover: back-to-back writes, a write across a parity change into either lane, and a failed CRC
+#   with a saturated buffer occupancy.
 
 [tasks]
 prove
