@@ -26,8 +26,8 @@ Units
    * - ``olv_mem``
      - the two SRAMs, built from ``olv_ram_sp`` wrappers one lane each, and their arbiters
    * - ``olv_rpt``
-     - allocation-status intake (blind writes), and ``olv_rpt_demand``, the demand update used
-       by the fixed sweep
+     - allocation-status intake (one blind write per record, in the cycle after its arrival), and
+       ``olv_rpt_demand``, the demand update used by the fixed sweep
    * - ``olv_sweep``
      - the sweep engine: slot sequencing, T-CONT and ONU fetch, ``olv_sweep_weigh`` (the weight
        times quantum or level product of each slot), ``olv_sweep_charge`` (room and charging,
@@ -129,8 +129,10 @@ the map being built is a flip-flop vector, cleared at the start of every fixed s
 vector remembers which bursts opened in the fixed sweep. A list head is only read while its open
 bit is set, so no stale head survives from an earlier frame.
 
-On the blind path the intake goes ahead of the hint port. Both are single blind writes, so they
-never wait for more than a cycle and need no large buffer. The main path is granted to the phase
+On the blind path the intake goes ahead of the hint port. The intake is granted whenever it
+asks, so every status record is written in the cycle after its arrival and the intake holds no
+buffer. A hint waits in the hint port's queue of ``hint_depth`` entries while the intake
+writes, and ``hint_ready`` falls when that queue is full. The main path is granted to the phase
 engine ahead of commands. With no blind write pending, the main winner's access reaches the blind
 lanes too (a read wakes every lane). While one is pending, only the packer and the command engine
 can take the main path, because they never touch the blind lanes, and the sweeps wait. So a burst
