@@ -113,7 +113,10 @@ in ``ARGS``.
        thousands of words and one round spread over about 200 frames), held slots at half weight
        (93.568%), a step from the round's own quantum like the first fresh round's (74.288%), and
        the same step taken down over slots already at G only (99.373% here, but other populations
-       fell to 98.1% and fairness with mixed maxima to 3.25 quanta). The lines are ``known:``.
+       fell to 98.1% and fairness with mixed maxima to 3.25 quanta). The last with a word of
+       round-up for each slot left short filled every population 100% in trials, but it brought
+       the co build to 30,103 cells, over the limit, two fairness lines to 1.01 and 1.59 quanta,
+       and its reference model did not yet agree with it map by map. The lines are ``known:``.
    * - Maxima nested in five groups leave the first overloaded map at 88.944%
        (``surplus_nested_first``, against 99%)
      - From a level of 0 each fresh round stops one group, and the fifth group would need a
@@ -145,12 +148,35 @@ in ``ARGS``.
        share, 1.05 to 1.27 quanta. Their records come in steps of at least G, which the one
        quantum of the target does not leave room for at either end of the 64 frames. The lines
        are ``known:``.
-   * - Setup slack before placement is +290.5 ps for sr and +100.7 ps for co, and the co build
-       has 29,961 standard cells against the limit of 30,000 (``make synth``). Both figures move
+   * - Setup slack before placement is +107.0 ps for sr and +81.2 ps for co, and the co build
+       has 29,562 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by a few hundred picoseconds or cells with small changes elsewhere in the RTL
      - Synthesis restructures the whole flattened netlist, so two changes that each meet both
-       targets can miss one together. Further cells could come from the two-entry join queue and
-       the sweep's offer and write-back registers, the largest register groups.
+       targets can miss one together. The allocator is synthesized at high effort and aims 7%
+       inside the period to keep both margins. Further cells could come from the two-entry join
+       queue and the sweep's offer and write-back registers, the largest register groups.
+   * - A pass holds the reserve for an absorber held below the minimum grant
+       (``surplus_reserve`` with ``+population=held``: 58.467% at worst, G = 600)
+     - The hold ends only at a grant to an absorber, so while the only absorber stays below G,
+       slots that would open a burst are passed by for the whole pass and the reserve stays idle.
+       The population lies outside the specification's fill bound (the absorber's share is below
+       G), and the line checks the model only. Ending the hold at any visit to an absorber lost
+       the mend itself: ``surplus_extras_room`` fell back to 87.153%, because there the first
+       visit of the unlimited T-CONT is often held.
+   * - A finishing round that starts at the resume pointer can hold the reserve for an absorber
+       early in the ring (``surplus_reserve`` with ``+population=early``: 16 slots passed by in 8
+       of 24 passes)
+     - The finishing round visits the slots from the pointer on before it reaches the absorber's
+       visit of the next fresh round, so capped slots there are held back although the absorber
+       comes first in the ring. Fill stays at 100.000% in that test.
+   * - The specification does not give the cycle in which a quiet rejection counts in
+       QUIET_REJECT
+     - A port request's answer comes one cycle after its handshake and an APB request's within a
+       few cycles, and the count follows the answer. ``quiet_reject_flood`` measures that a
+       malformed QUIET_REQ's rejection survives a clearing write up to 2 cycles after its access
+       phase and reports it as a figure. The common testbench takes a port rejection as counted
+       at its handshake when it accounts for a clearing write, so the flood test clears the
+       counter cleanly before handing back to it.
    * - Eight planted faults are caught only by the RTL's own assertions (M07, M21, M34, M40, M42,
        M43, M45 and M49 of the planted-fault table)
      - The testbench's checks at the ports pass under each of them, so a fault of the same kind

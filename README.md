@@ -69,7 +69,7 @@ header for software is [sw/olv_dba_regs.h](sw/olv_dba_regs.h).
 | `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
-| `make mutants` | the 41 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
+| `make mutants` | the 45 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
 | `make formal` | the proofs under `dv/formal/` |
 | `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
 | `make pnr` | layout of the sr build (`PNR_BUILD=co` for co) through detailed route, its checks, and the proof that the routed netlist equals the RTL |
@@ -101,8 +101,9 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with maxima nested in five groups and every T-CONT polled from the first map | at least 99% | 88.944% in the first overloaded map, missed (known issues), the only one of 16 maps below 99% | `make test VARIANT=sr TEST=surplus_nested_first` |
 | The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 100.000% with both (first map and 24 maps after it) | `make test VARIANT=sr TEST=surplus_record`, `make test VARIANT=sr TEST=surplus_record SEED=2 ARGS=+weights=16` |
 | The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 100.000% (first map and 32 maps after it) | `make test VARIANT=sr TEST=surplus_bursts` |
-| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 88.243% (lowest of 120 maps, 6 below 99%), missed (known issues); first map 100.000% | `make test VARIANT=sr TEST=surplus_held_level` |
-| The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited | at least 99% | 87.153% (lowest of 24 maps, 1 below 99%), missed (known issues); first map 100.000% | `make test VARIANT=sr TEST=surplus_extras_room` |
+| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 88.243% (lowest of 120 maps, 6 below 99%), missed (known issues); first map 100.000%; with the strobe 500 to 2,000 cycles after `map_done`, 84.682% (5 of 108 maps below 99%) | `make test VARIANT=sr TEST=surplus_held_level`, `make test VARIANT=sr TEST=surplus_held_level SEED=2 ARGS=+short` |
+| The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited behind them | at least 99% | 100.000% (lowest of 24 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done` | `make test VARIANT=sr TEST=surplus_extras_room`, `make test VARIANT=sr TEST=surplus_extras_room SEED=2 ARGS=+short` |
+| The reserve kept for an absorber, populations at its edges (absorbers late or early in the ring, sharing an ONU, behind a probe), every map compared with the model | at least 99% where the fill bound applies | 99.546% at worst (late, overheads 200 to 359, G = 32), 100.000% late with overhead 359, early and with the absorber's ONU opened by a later T-CONT, 99.757% behind a probe; with G = 600 and the absorber held below it, outside the bound, 58.467% (known issues) | `make test VARIANT=sr TEST=surplus_reserve SEED=2 ARGS="+population=late +variant=1"`, the other `surplus_reserve` lines of `dv/regress.list` |
 | The same with weight 1, random Alloc-IDs, one T-CONT in five with a small fixed or assured rate | at least 99% | 100.000% with both seeds (first map and 39 maps after it) | `make test VARIANT=sr TEST=overload_steady SEED=5`, `make test VARIANT=sr TEST=overload_steady SEED=7` |
 | The same under random commits of weights, maxima and quiet windows | at least 99% | 100.000% (lowest of 48 maps), first maps after 48 changes 100.000% | `make test VARIANT=sr TEST=overload_churn` |
 | Idle words after a round ends in a cut, and fill, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras; at least 99% | 0 words after each of 22 cuts (18 at slot 1,023), 0 in any of 48 maps; 100.000% (lowest of 48 maps from the second), first map after reset 97.509% (listed in the known issues) | `make test VARIANT=sr TEST=surplus_cut` |
@@ -110,19 +111,22 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with a minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach, ahead of 50 T-CONTs of maximum 50 | every T-CONT owed its maximum takes it | 0 of 1,200 T-CONT maps short, no map empty | `make test VARIANT=sr TEST=surplus_unfit_large` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
 | Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.03 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
-| The same with weights 1 to 16 and low maxima | within one quantum | 0.74 quanta (0.32 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
+| The same with weights 1 to 16 and low maxima | within one quantum | 0.83 quanta (0.61 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
 | The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
 | The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.46 quanta (Alloc-ID 500: 994 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
-| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 2.10 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed` |
+| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.97 to 0.99 quanta with seeds 2, 3 and 5; 1.00 with seed 4, a T-CONT held below the minimum grant, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
+| The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 1.05 to 3.88 quanta with seeds 1 to 5, missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 likewise |
 | The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1 (maximum 2,000), among 1,023 of weights 1 to 16, seven in eight of them capped at 1 to 20 words | within one quantum | 0.04 quanta (Alloc-ID 1023: 1,191 surplus words against a share of 1,191.7) | `make test VARIANT=sr TEST=fairness_weight_commit` |
 | The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
-| The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | missed (known issues), none of 3 maps ends before the strobe; with the strobe moved 8,000 cycles later the map ends in cycle 39,102 (sr) and 40,909 (co) | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 28,670, co 29,961 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +290.5 ps, co +100.7 ps | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 38,246 of 38,246 and 0, co 41,609 of 41,609 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +894.2 and +63.7 ps, co +758.6 and +56.3 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,433.3 and +9.4 ps, co +1,371.2 and +7.4 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | done at cycle 37,059 in both builds, 3 of 3 maps | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
+| The same with `rec_ready` low until 10 cycles after the deadline and 2N status records one a cycle from it, and in co up to 3N hints beside them, deadlines 35,000, 34,000, 32,000 and 30,000 | complete before the next strobe | done 2,059 cycles after the deadline in every case, so cycle 37,059 from 35,000, 1,821 cycles before the strobe (with 1,818 hints in co) | `make test VARIANT=sr TEST=fallback_intake`, `make test VARIANT=co TEST=fallback_intake SEED=2 ARGS=+hints`, the other `fallback_intake` lines |
+| QUIET_REJECT under refused port requests every cycle beside malformed QUIET_REQ writes back to back, 1.5 rejections a cycle | every rejection counted | all 847 (sr) and all 778 (co) in 6 bursts, also with accepted requests among them and a clearing write in a cycle with two rejections | `make test VARIANT=sr TEST=quiet_reject_flood`, `make test VARIANT=co TEST=quiet_reject_flood SEED=2` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 28,311, co 29,562 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +107.0 ps, co +81.2 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 37,505 of 37,505 and 0, co 40,329 of 40,329 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +801.5 and +59.2 ps, co +786.2 and +58.2 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,407.9 and +7.4 ps, co +1,421.6 and +10.2 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.1% branches, 28 of 28 cover points | `make coverage` |
@@ -140,11 +144,12 @@ fair shares of their room, in quanta of the larger of its weight times the large
 and the minimum grant.
 
 The layout figures (`make pnr`, `make pnr PNR_BUILD=co`) are for the whole block at 50% core
-utilisation (sr 238.4 um square with 33 SRAM macros, co 282.9 um square with 49), after detailed
+utilisation (sr 238.3 um square with 33 SRAM macros, co 282.9 um square with 49), after detailed
 route, with the macros' single timing view at both corners. The cell counts after layout (sr
-35,430, co 38,119) include the buffers added by timing and hold repair. The co build's count after
-synthesis (`make synth`) lies 39 cells under the limit, and synthesis moves it by a few hundred
-cells with small changes elsewhere in the RTL.
+34,654, co 36,802) include the buffers added by timing and hold repair. The co build's count after
+synthesis (`make synth`) lies 438 cells under the limit, and synthesis moves it by a few hundred
+cells with small changes elsewhere in the RTL. The allocator is synthesized at high effort and
+aims 7% inside the clock period (see [tools/](tools/README.rst)).
 
 The proofs (`make formal`) are unbounded for the SRAM arbiters, the sweep FIFO, the status intake
 and the command queue, and bounded for the packer (its invariants to depth 24, its walk-time bound
