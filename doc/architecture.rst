@@ -137,7 +137,9 @@ engine ahead of commands. With no blind write pending, the main winner's access 
 lanes too (a read wakes every lane). While one is pending, only the packer and the command engine
 can take the main path, because they never touch the blind lanes, and the sweeps wait. So a burst
 of status records or hints after a late deadline never holds up the fallback map. A read beside
-a blind write returns stale status and hint fields, which the packer and commands ignore. The RAM wrapper registers each access for a cycle before it reaches the macros, because
+a blind write returns stale status and hint fields, which the packer and commands ignore.
+
+The RAM wrapper registers each access for a cycle before it reaches the macros, because
 one address net drives up to 48 macro pins, and the macro's own output register gives the read
 data. So read data reaches logic two cycles after the access, valid in the cycle that rvalid
 marks.
