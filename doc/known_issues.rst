@@ -177,6 +177,11 @@ in ``ARGS``.
        phase and reports it as a figure. The common testbench takes a port rejection as counted
        at its handshake when it accounts for a clearing write, so the flood test clears the
        counter cleanly before handing back to it.
+   * - Planted fault M64 is waived
+     - Its faulty copy indexes past the quiet-window array with a constant in a generate loop. Lint
+       and the proof's reader refuse it as an error, while the simulator drops the assignments out
+       of range and runs a copy that behaves as the design, so neither a test nor a proof can
+       judge it. The reason is in the waivers beside the planted-fault table.
    * - Eight planted faults are caught only by the RTL's own assertions (M07, M21, M34, M40, M42,
        M43, M45 and M49 of the planted-fault table)
      - The testbench's checks at the ports pass under each of them, so a fault of the same kind
