@@ -122,7 +122,7 @@ package sp_ref;
     longint unsigned rest;
     bit whole;
 
-    result = '{default: 0};
+    result = '{kept: KeptNone, default: 0};
     if (!slot.eligible) return result;
 
     // Probe
