@@ -129,13 +129,18 @@ in ``ARGS``.
        and the words stay idle. One burst's extras is below 1% of the frame but 12% of the 2,980
        words that the target counts. The line is ``known:``.
    * - Surplus fairness with weights 1 to 16 and 40% of the maxima between 4 and 40 words
-       (``fairness_near_grant`` with ``+mixed``): 1.00 quanta with seed 4, against one quantum
+       (``fairness_near_grant`` with ``+mixed``): 1.00 quanta with seed 4, and 1.65 and 1.69
+       quanta with seeds 3 and 5 in the coverage run, against one quantum
      - The worst T-CONT (Alloc-ID 562, weight 2, unlimited, a share of 7.7 words a frame) is held
        below G and ends 16.0 words ahead of its share (507 surplus words against 491.0), as in
        ``surplus_aging``. The test holds every T-CONT to one quantum, as the requirements do,
        while the specification allows a T-CONT whose share is below G up to G plus its weight
-       times the largest round quantum, less a word. Seeds 2, 3 and 5 pass (0.97 to 0.99 quanta).
-       The line of seed 4 is ``known:``.
+       times the largest round quantum, less a word. Seeds 2, 3 and 5 pass (0.97 to 0.99 quanta)
+       in the simulator of ``make test``. The coverage run's simulator draws other populations
+       from the same seeds, and with seeds 3 and 5 a weight-4 T-CONT capped at 15 words, below G,
+       ends 26.4 and 27.0 words from its share (1.65 and 1.69 quanta), so the rule for a slot at
+       its maximum does not hold every such population within one quantum. The lines of seeds 3
+       to 5 are ``known:``.
    * - Surplus fairness with small fixed and assured rates, overheads of 20 to 60 words and the
        strobe 300 to 1,500 cycles after ``map_done`` (``fairness_rates_mixed``): 1.05 to 3.88
        quanta with seeds 1 to 5, against one quantum

@@ -114,7 +114,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with weights 1 to 16 and low maxima | within one quantum | 0.83 quanta (0.61 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
 | The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
 | The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.46 quanta (Alloc-ID 500: 994 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
-| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.97 to 0.99 quanta with seeds 2, 3 and 5; 1.00 with seed 4, a T-CONT held below the minimum grant, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
+| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.97 to 0.99 quanta with seeds 2, 3 and 5; 1.00 with seed 4, a T-CONT held below the minimum grant, missed (known issues); the coverage run's simulator draws other populations from seeds 3 and 5, which end at 1.65 and 1.69 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
 | The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 1.05 to 3.88 quanta with seeds 1 to 5, missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 likewise |
 | The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1 (maximum 2,000), among 1,023 of weights 1 to 16, seven in eight of them capped at 1 to 20 words | within one quantum | 0.04 quanta (Alloc-ID 1023: 1,191 surplus words against a share of 1,191.7) | `make test VARIANT=sr TEST=fairness_weight_commit` |
 | The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
