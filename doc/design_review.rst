@@ -12,7 +12,7 @@ release 1.1 (the first five) and from the tests that measured it. The next five 
 at the block's ports after release 1.1, and the last four from a review of the rules that those
 cases brought in, three of which stay open and are listed in the known issues. The row after
 them comes from a test of passes cut near the end of their fixed sweep, and the last five from a
-second set of cases run at the block's ports, one of which stays open. Tests run with
+second set of cases run at the block's ports, one of which stays open and one only partly mended. Tests run with
 ``make test TEST=<name>`` (top level) or are listed in ``dv/regress.list``.
 
 .. list-table::
@@ -385,9 +385,10 @@ The other three were gaps in the specification, which now settles them.
        excess. Keeping every rest up to half the maximum let a capped T-CONT build one over many
        frames and spend it in frames that a quiet window shortens (``fairness_mixed`` 1.34
        quanta), and a bound of one maximum let the weight-255 case above bank its whole maximum.
-     - ``fairness_near_grant`` 2, 3 and 5 with ``+mixed`` (0.97 to 0.99 quanta),
-       ``fairness_mixed``, ``fairness_weight_commit``, the sp and sweep unit tests, which count
-       each case of the rule; ``fairness_rates_mixed`` still misses (known issues)
+     - ``fairness_near_grant`` 2 with ``+mixed`` (0.99 quanta), ``fairness_mixed``,
+       ``fairness_weight_commit``, the sp and sweep unit tests, which count each case of the rule;
+       ``fairness_rates_mixed`` and other populations of ``fairness_near_grant`` still miss (known
+       issues)
    * - A minimum grant of 64 above a fair level of about 32 words, 1,024 weight-1 T-CONTs and the
        strobe 500 to 2,000 cycles after ``map_done``: maps fill as little as 84.7%.
      - medium
