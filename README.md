@@ -47,7 +47,8 @@ issues.
   steady overloaded population fills the frame in one round however its maxima are nested. The
   minimum grant is tested on each T-CONT's record in the map, and a T-CONT below it is held in its
   deficit across frames. A round that the room stops is cut to what fits and finished first in
-  the next frame.
+  the next frame, and while only a new burst could take the rest of a map, room is kept for a
+  T-CONT that can.
 - One burst per ONU: burst overhead, PLOAMu words and DBRu words are charged once, StartTimes are
   packed back to back, and quiet windows (also across a frame edge) are carved out at the start of
   a frame.
