@@ -182,6 +182,11 @@ in ``ARGS``.
        phase and reports it as a figure. The common testbench takes a port rejection as counted
        at its handshake when it accounts for a clearing write, so the flood test clears the
        counter cleanly before handing back to it.
+   * - The sweep unit test's seed 3 at full size does not reach every scenario under the coverage
+       run's simulator (``sweep_steady 3``)
+     - It passes in the simulator of ``make test``. The coverage run's simulator draws another
+       population from the same seed, in which no first fresh round steps up from the level. Seed
+       4, which reaches every scenario in both, runs beside it. The line is ``known:``.
    * - Planted fault M64 is waived
      - Its faulty copy indexes past the quiet-window array with a constant in a generate loop. Lint
        and the proof's reader refuse it as an error, while the simulator drops the assignments out
