@@ -40,7 +40,6 @@ module olv_mem
   localparam bit HasHints = (Config.build == BuildCo);
 
   // T-CONT arbitration
-  localparam logic [TcLanes-1:0] StatLanes = TcLanes'(2'b11) << LaneStat0;
   localparam logic [TcLanes-1:0] BlindLanes = StatLanes | (TcLanes'({HintSlots{1'b1}}) << LaneHint0);
   localparam logic [TcReqs-1:0] BlindWriters = (TcReqs'(1) << TcReqIntake) |
       (TcReqs'(1) << TcReqHint);

@@ -174,6 +174,10 @@ package olv_pkg;
 
   localparam int unsigned TcLanes = 9;
 
+  // The two status lanes, one per arrival-frame parity
+  localparam logic [TcLanes-1:0] StatLanes = (TcLanes'(1) << LaneStat0) |
+      (TcLanes'(1) << LaneStat1);
+
   typedef struct packed {
     hint_rec_t [HintSlots-1:0] hint;
     stat_rec_t [1:0]           stat;

@@ -723,9 +723,6 @@ module olv_sweep
 
   // A write-back clears only the status lane of the frame before the pass. The exception is a
   // write that a cut fixed sweep makes in the abandon cycle, after the frame has turned.
-  localparam logic [TcLanes-1:0] StatLanes = (TcLanes'(1) << LaneStat0) |
-      (TcLanes'(1) << LaneStat1);
-
   olv_sweep_stat_lane_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_fire && !abandon |->
