@@ -190,35 +190,39 @@ module olv_sp_grant
     known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
         grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
 
+  // What a slot at its maximum keeps of a rest: the rest up to the starting deficit, or this
+  // pass's excess over it when that is larger and at most half the maximum
+  function automatic logic [DeficitW-1:0] kept_of(input logic [DeficitW-1:0] left_over);
+    logic [DeficitW-1:0] bound;
+    bound = (left_over > deficit_start && left_over - deficit_start <= half_max
+        && left_over - deficit_start > deficit_start) ? left_over - deficit_start : deficit_start;
+    return (left_over < bound) ? left_over : bound;
+  endfunction
+
+  logic [DeficitW-1:0] rest;
+  logic [DeficitW-1:0] kept_rest;
+  logic [DeficitW-1:0] kept_allowance;
+  assign rest = offer.allowance - {grant.data, FracShift'(0)};
+  assign kept_rest = kept_of(rest);
+  assign kept_allowance = kept_of(offer.allowance);
+
   // A whole remainder of the maximum with demand left keeps no more than its rest and its bound;
   // one of the demand clears the deficit on a record that reaches G and otherwise keeps at most
   // one more such grant
-  logic [DeficitW-1:0] rest;
-  logic [DeficitW-1:0] bound;
-  assign rest = offer.allowance - {grant.data, FracShift'(0)};
-  assign bound = (rest > deficit_start && rest - deficit_start <= half_max
-      && rest - deficit_start > deficit_start) ? rest - deficit_start : deficit_start;
-
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
         grant.deficit <= rest
-        && (offer.stop_at_max ? grant.deficit == ((rest < bound) ? rest : bound)
+        && (offer.stop_at_max ? grant.deficit == kept_rest
             : grant.data >= offer.need ? grant.deficit == '0
             : grant.deficit <= {grant.data, FracShift'(0)}));
 
   // A slot stopped at its maximum with demand left gathers under the same rule, and any other
   // stopped slot keeps its deficit
-  logic [DeficitW-1:0] keep_bound;
-  assign keep_bound = (offer.allowance > deficit_start
-      && offer.allowance - deficit_start <= half_max
-      && offer.allowance - deficit_start > deficit_start)
-      ? offer.allowance - deficit_start : deficit_start;
-
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? grant.deficit == ((offer.allowance < keep_bound) ? offer.allowance : keep_bound)
+        ? grant.deficit == kept_allowance
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :
