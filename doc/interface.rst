@@ -512,7 +512,8 @@ Queued read results. For READ_TCONT: RD_DATA0 holds the shadow Alloc-ID [13:0], 
 source [25:24], hint enable [26] and valid [27]; RD_DATA1 the shadow fixed rate, RD_DATA2 the
 shadow assured rate, RD_DATA3 the shadow maximum [15:0] and weight [23:16]; RD_DATA4 to RD_DATA7
 the live copy in the same layout; RD_DATA8 the demand [15:0] and the data words granted in the
-most recently built map [31:16]; RD_DATA9 the deficit [23:0] in 1/256 of a word. For READ_ONU: RD_DATA0 holds the
+most recently built map [31:16]; RD_DATA9 the deficit [24:0] in 1/256 of a word, in two's
+complement with bits [31:25] copies of bit 24. For READ_ONU: RD_DATA0 holds the
 shadow active bit [0] and profile [2:1], and the live active bit [8] and profile [10:9]. Pushing
 a read clears STATUS.read done; it is set when the read has executed.
 
@@ -706,8 +707,10 @@ Surplus rounds
 
 The surplus rounds are water filling carried out as deficit round robin. Every quantity of the
 rounds is kept in 1/256 of a word: the quantum Q of a round (per unit of weight), the carried
-level L, every deficit and every allowance. These fields are 24 bits wide and saturate at
-2^24 - 1. Grants are whole words, and the fractions stay in the deficits.
+level L, every deficit and every allowance. Quanta and L are 24 bits wide and saturate at
+2^24 - 1. Deficits and allowances are signed, 25 bits wide, and saturate at 2^24 - 1 above. A
+negative deficit is a debt (see below), never below -128 * 65,535. Grants are whole words, and the
+fractions stay in the deficits.
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs and L
 keeps its value. Otherwise the pass runs a finishing round when a round is unfinished, and then
@@ -731,9 +734,15 @@ deficit d, the remaining words are D - x and M - x. The slot's deficit as the as
 pass left it, before any surplus round, is d_s. The allowance of the visit is
 A = d + w * Q, or d alone for the slot at P in a finishing round when the unfinished round ended
 by cutting that slot (its turn is open), because the cut round already added its quantum. The
-candidate of an allowance A is c(A) = min(floor(A / 256), D - x, M - x). A candidate passes the
-minimum-grant test when it is above 0 and either x + c >= G, or c = D - x, or c = M - x. So the
-minimum grant G is tested on the T-CONT's record in the map, not on the increment of one round.
+candidate of an allowance A is c(A) = min(floor(A / 256), D - x, M - x), or 0 when A is
+negative. A candidate passes the minimum-grant test when it is above 0 and either x + c >= G, or
+c = D - x, or c = M - x. So the minimum grant G is tested on the T-CONT's record in the map, not on
+the increment of one round. The smallest record that passes is m = min(G - x, D - x, M - x), or 1
+when x >= G. A candidate that fails the test is raised to m when 2 * A >= 256 * m: the T-CONT is
+granted its smallest record once its allowance reaches half of it, and the rest of the record
+becomes a debt of at most half of it, which later quanta pay back before anything more is
+granted. Below, the candidate is the one after this raise, and it passes the test when it was
+raised.
 
 * Probe (first fresh round only): a monitor-sourced slot with demand 0, a maximum above 0, no
   allocation yet in this map and a poll age at least the poll interval is offered a probe of
@@ -742,7 +751,8 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
 * Otherwise, when the slot is open for surplus, with c = c(A):
 
   * When c does not pass the test, nothing is granted and the deficit becomes A. The T-CONT is
-    held: its allowance grows round by round, across frames too, until a record of G fits.
+    held: its allowance grows round by round, across frames too, until it reaches half the
+    smallest record.
   * When c passes and c plus the extras fits in R, the grant g is c. The allocation is made and P
     becomes the slot after this one (0 after slot N-1).
   * When c passes and does not fit, let g be R less the extras. If R is at least the extras and
@@ -755,7 +765,8 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
 
   * k(A - 256 * g) when g = M - x and D - x > g (the grant takes the whole remaining maximum and
     demand is left);
-  * 0 when g = D - x and x + g >= G (the grant takes the whole remaining demand);
+  * the lesser of 0 and A - 256 * g when g = D - x and x + g >= G (the grant takes the whole
+    remaining demand, and only a debt stays);
   * the lesser of A - 256 * g and 256 * g when g = D - x and x + g < G;
   * A - 256 * g otherwise.
 
@@ -763,10 +774,10 @@ minimum grant G is tested on the T-CONT's record in the map, not on the incremen
   (M <= x and D > x), the deficit becomes k(A). Any other slot of weight above 0 keeps its
   deficit, and a slot of weight 0 has its deficit set to 0.
 
-Here k(r) is what a slot at its maximum with demand left keeps of a rest r. It is r when
-r <= d_s. Otherwise the part e = r - d_s is the excess that this pass offered beyond what the slot
-carried into it, and k(r) is e when e > d_s and 2 * e <= 256 * M (at most half the maximum), and
-d_s otherwise.
+Here k(r) is what a slot at its maximum with demand left keeps of a rest r. With d_s taken as 0
+when it is a debt, k(r) is r when r <= d_s. Otherwise the part e = r - d_s is the excess that this
+pass offered beyond what the slot carried into it, and k(r) is e when e > d_s and
+2 * e <= 256 * M (at most half the maximum), and d_s otherwise.
 
 A T-CONT whose share lies just below its maximum reaches the maximum in frames whose quanta run
 high and stays below it in the others. What a high frame offered beyond the maximum is owed to
@@ -788,7 +799,14 @@ maximum of 17 words with G = 16 and a share of 15.4 words a frame is taken whole
 frames), and then what it carried into the pass and did not use stays owed. A T-CONT whose
 record stays below G takes its whole demand only every few frames in the same way, and keeps
 what it gathered beyond its grant, up to one more such grant. A T-CONT whose demand a grant has
-met in full and at G or more is owed nothing more, and its deficit is cleared.
+met in full and at G or more is owed nothing more, and its deficit is cleared, though a debt
+stays.
+
+The raise to the smallest record is rounding to the nearest record. A T-CONT whose share of a
+frame is below G (say 32 words a frame with G = 64) takes a record of G in about every second
+frame and is held in the others, and its deficit stays between minus and plus half a record. Over
+many slots the words granted then grow with the quantum on average as if every slot took its
+weighted quantum, which is what the sizing of the rounds assumes.
 
 A slot passed by for want of room keeps its allowance for later frames, and the room that it
 cannot use goes to the slots after it. Within the pass it does lose that room to them, so a slot
@@ -800,18 +818,23 @@ room could use stays idle, and it is less than G plus one burst's extras.
 So that such room does not stay idle while a slot that could use it waits behind others, we keep a
 reserve of G plus the extras of the largest new burst (the largest live profile overhead, 12 PLOAMu
 words and one DBRu word). Call an open slot an absorber when its remaining demand and its remaining
-maximum are both at least the reserve. Absorbers are judged at their assured visit, with their burst
-open or closed as that visit leaves it, and again at each surplus visit, with the grants made so
-far. When the assured sweep has left an absorber whose burst was closed and none whose burst was
-open, the pass holds the reserve: while R is at least the reserve, a surplus grant or probe that
-opens a burst for a slot that is not an absorber is made only when it leaves at least the reserve,
-and otherwise the slot is passed by for want of room, as above. The hold ends for the pass at the
-first surplus grant to an absorber, whose open burst can then take the rest of the room in that
-round or a later one. An absorber held below G keeps the hold, so the room it cannot use yet stays
-idle in that pass. For example, with bursts of 360 extra words and G = 16, 100 T-CONTs capped at 25
-words on ONUs of their own ahead of four unlimited ones would leave 370 words without the reserve,
-too few for an unlimited T-CONT's new burst. With the reserve of 388 words the last capped T-CONTs
-are passed by instead, and the first unlimited one opens its burst and fills the map.
+maximum, each plus the extras that its next allocation costs (0 after its first allocation in the
+map), are both at least the reserve. Such a slot can take a room of the reserve whole. Its burst
+counts as open when its ONU's burst is open. Absorbers are judged at their assured visit, with
+their burst open or closed as that visit leaves it, and again at each surplus visit, with the
+grants made so far. When the assured sweep has left an absorber whose burst was closed and none
+whose burst was open, the pass holds the reserve. While R is at least the reserve, a surplus
+grant that would leave R below it is cut down to R less its extras less the reserve, and a probe
+that would leave R below it is not made, unless the slot is an absorber with its burst open after
+the grant. A slot whose grant cut down this way fails the minimum-grant test, or whose probe is
+not made, is passed by for want of room, as above. The hold ends for the pass at the first
+surplus grant after which the slot is an absorber with its burst open, because that burst can
+then take the rest of the room in that round or a later one. For example, with bursts of 360
+extra words and G = 16, 100 T-CONTs capped at 25 words on ONUs of their own ahead of four
+unlimited ones would leave 370 words without the reserve, too few for an unlimited T-CONT's new
+burst. With the reserve of 388 words the last capped T-CONTs are passed by instead, and the first
+unlimited one opens its burst and fills the map. The same holds when the four have a maximum of
+387 words, since each can take the reserve less its own extras.
 
 The surplus rounds end the moment a grant or a probe brings R to 0. The round then in progress is
 unfinished unless that happened at slot N-1, with P where the last grant left it. A probe does
@@ -849,9 +872,9 @@ For every slot that joins W, the assured sweep gathers six sums in slot order:
   open. So c_L is what the slot would take by the end of the first fresh round if that round's
   quantum were L.
 * F, in 1/256 of a word, the sum over the slots whose c_L passes the minimum-grant test of
-  min(A_L, 256 * min(D - x, M - x)). A slot that level L leaves short adds its allowance with its
-  fraction, so that the step below does not overshoot the room by the whole-word rounding of
-  every such slot.
+  min(max(A_L, 256 * c_L), 256 * min(D - x, M - x)). A slot that level L leaves short adds its
+  allowance with its fraction, so that the step below does not overshoot the room by the
+  whole-word rounding of every such slot, and a raised one adds its record.
 * E_L, the extras, counted as for E, of only the slots whose c_L passes the test (the overhead of
   an ONU once, for its first such slot).
 * W_L, the sum of the weights of the slots with c_L below both D - x and M - x, whom level L
@@ -870,19 +893,25 @@ it, the quantum of the first fresh round is:
 
 While no T-CONT is held below G, the words granted as a function of the quantum are concave, so
 both steps land at or below the room, apart from whole-word rounding, which the later rounds
-absorb. A T-CONT held below G takes nothing until its allowance reaches G, which can make the
-step down land below the level, at 0 in the worst case. The first fresh round has this quantum
+absorb. A T-CONT held below G takes nothing until its allowance reaches half its smallest record
+and then takes the whole record, so where many are held the steps land near the room only on
+average, and the later rounds take up the difference. The first fresh round has this quantum
 also after a finishing round, whose grants F already counts.
 
 Later rounds
 ^^^^^^^^^^^^
 
 Every fresh round after the first has Q = floor(256 * (R - E + n) / W), with R - E + n taken as 0
-when E exceeds R + n, from the R, W, E and n that the round before it left. That round gathers W
+when E exceeds R + n, from the R, W, E and n that the round before it left. The last fresh round
+that a pass can run (fresh round ``max_rounds``, the fourth in the shipped builds) has at least
+Q = 256 * G, so that every open slot can take at least its smallest record in it, and the room
+does not stay idle while slots are held. That round
+gathers W
 and n over the slots that are open for surplus after their visit, except a slot passed by for want
 of room in that visit (passed-over slots of a finishing round count with their state unchanged):
 W is the sum of their weights and n their number. It gathers E over those of them whose candidate
-c(d) on their deficit d alone, as it stands after the visit, passes the minimum-grant test: one
+c(d) on their deficit d alone, as it stands after the visit, passes the minimum-grant test (after
+the raise): one
 DBRu word if the slot is report-sourced and has no allocation yet in this map, and, for the first
 such slot of an ONU whose burst is not open, its overhead plus 12 words if a PLOAMu request is
 pending. W, n and E saturate as the sums of the first fresh round do (E at 65,535).
@@ -936,9 +965,7 @@ maximum allow it gets the same number of words per unit of weight, and one that 
 maximum stops below that level gets exactly what it can take. One quantum of a T-CONT is the
 larger of its weight times the largest round quantum of the frames measured and G, since a record
 below G is held back. Over 64 overloaded frames of a steady population every T-CONT stays within
-one quantum of its share, with one exception: a T-CONT whose share of a frame is below G takes
-its surplus in records of G or more every few frames, so at either end of the 64 frames it can be
-up to G plus its weight times the largest round quantum, less a word, from its share.
+one quantum of its share.
 
 Call the words of a map not spent on overhead or quiet windows its data room. Every overloaded
 map, the first after a commit included, grants at least 99% of its data room, whatever the weights
@@ -947,9 +974,6 @@ and maxima, when all of the following hold:
 * The minimum grant plus one burst's extras is below 1% of the data room, or the assured sweep
   leaves an absorber (see `Grants of one visit`_). Without one, a slot passed by for want of room
   can leave that much unused.
-* Every T-CONT that takes surplus has a share of at least G words a frame, or its whole remaining
-  demand or maximum. T-CONTs held below G gather their quanta without using them, and four fresh
-  rounds can end with their allowances still short of G and room idle.
 * The first fresh round steps from the carried level L, or, when it starts from zero, four fresh
   rounds of water filling reach the level. It starts from zero in the last case of the quantum
   under `Level of the first fresh round`_: while L is 0, as it is after a reset until a round with
