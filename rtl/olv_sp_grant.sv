@@ -32,6 +32,8 @@ module olv_sp_grant
     input  logic      [DeficitW-1:0] deficit_start,
     input  logic      [   WordW-1:0] max_words,
     input  logic                     keep_reserve,
+    input  logic                     keep_ok,
+    input  logic      [   WordW-1:0] keep_words,
     output sp_grant_t                grant,
 
     // The charge step takes the grant, for the checks only
@@ -71,7 +73,7 @@ module olv_sp_grant
 
   // Held, whole or cut
   assign cut_words = fit_q.cut_ok ? room_q.avail : '0;
-  assign taken = fits_q ? fit_q.want : cut_words;
+  assign taken = keep_reserve ? keep_words : fits_q ? fit_q.want : cut_words;
   assign left = offer.allowance - {taken, FracShift'(0)};
 
   // At the maximum with demand left, the rest beyond the deficit the rounds started with is this
@@ -106,6 +108,12 @@ module olv_sp_grant
       if (!fit_q.pass) begin
         grant.held = 1'b1;
         grant.deficit = offer.allowance;
+        grant.again = 1'b1;
+      end else if (keep_reserve && keep_ok) begin
+        // Cut down to leave the reserve; unlike a cut, the round goes on
+        grant.alloc = 1'b1;
+        grant.data = keep_words;
+        grant.deficit = left;
         grant.again = 1'b1;
       end else if (keep_reserve) begin
         // Passed by to keep the reserve, as for want of room
@@ -168,8 +176,15 @@ module olv_sp_grant
 
   olv_sp_grant_whole_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && offer.eligible && !grant.cut && !grant.held && !grant.unfit |->
+    known && offer.eligible && !grant.cut && !grant.held && !grant.unfit && !keep_reserve |->
         grant.data == fit_q.want);
+
+  // A grant cut down for the reserve is below the candidate and passes the test on the record
+  olv_sp_grant_keep_down_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible && keep_reserve && grant.alloc |-> !grant.cut && grant.again
+        && grant.data == keep_words && grant.data < fit_q.want && grant.data != '0
+        && grant.data >= offer.need);
 
   // A cut grants all that is left after the extras. A slot is passed by only when no record of
   // it fits there or to keep the reserve, and keeps its allowance.

@@ -144,6 +144,8 @@ module olv_sweep_charge
     onu_list_t          list;
     logic               absorber;
     logic               keep_reserve;
+    logic               keep_ok;
+    logic [WordW-1:0]   keep_words;
   } charge_stage_t;
 
   typedef struct packed {
@@ -219,13 +221,20 @@ module olv_sweep_charge
   link_entry_t   [LinkHistory-1:0] history;
 
   // Reserve for a burst that can take the rest
-  logic          [      WordW-1:0] overhead_largest;
+  logic          [   ProfileW-1:0] scan_profile;
+  logic                            scan_busy;
+  logic          [   ReserveW-1:0] reserve_profile;
   logic          [   ReserveW-1:0] reserve;
   logic                            absorber_closed;
   logic                            absorber_open;
   logic                            reserve_hold;
+  logic          [     ReserveW:0] settled_bound;
   logic                            settled_absorber;
+  logic          [    LeftW+1-1:0] reserve_down;
   logic          [    LeftW+1-1:0] reserve_left;
+  logic          [    LeftW+1-1:0] reserve_over;
+  logic          [      WordW-1:0] keep_need;
+  logic                            absorber_after;
 
   // Write-back stage
   post_stage_t                     post_d;
@@ -409,6 +418,8 @@ module olv_sweep_charge
       .deficit_start(offer_q.state.deficit_start),
       .max_words    (offer_q.conf.max_words),
       .keep_reserve (charge_q.keep_reserve),
+      .keep_ok      (charge_q.keep_ok),
+      .keep_words   (charge_q.keep_words),
       .grant        (surplus_grant),
       .fire         (fire)
   );
@@ -436,13 +447,24 @@ module olv_sweep_charge
     charge_d.rest = room_left[WordW-1:0];
     charge_d.fit = surplus_fit;
 
-    // A new burst for a slot that cannot take the rest must leave the reserve while an
-    // absorber's burst is still closed
-    reserve_left = (LeftW + 1)'(room) - (LeftW + 1)'(charge_d.extras) - (LeftW + 1)'(charge_want) -
-        (LeftW + 1)'(reserve);
-    charge_d.absorber = surplus_q.eligible && (ReserveW'(surplus_q.rem_least) >= reserve);
-    charge_d.keep_reserve = (mode == SweepSurplus) && reserve_hold && !charge_d.open &&
-        !charge_d.absorber && (ReserveW'(room) >= reserve) && reserve_left[LeftW];
+    // While an absorber's burst is still closed, a grant that leaves less than the reserve is cut
+    // down to leave exactly the reserve, unless the slot can then take the rest itself. The cut-down
+    // grant is worked out here, so that the room loop only selects the reserve as the room left.
+    reserve_down = (LeftW + 1)'(room) - (LeftW + 1)'(charge_d.extras) - (LeftW + 1)'(reserve);
+    reserve_left = reserve_down - (LeftW + 1)'(charge_want);
+    reserve_over = (LeftW + 1)'(surplus_q.rem_least) - (LeftW + 1)'(reserve);
+    absorber_after = !reserve_over[LeftW] && ((reserve_over[LeftW-1:0] >= LeftW'(surplus_fit.want)) ||
+        (reserve_over[LeftW-1:0] >= LeftW'(charge_d.room.avail)));
+    keep_need = (surplus_q.need != '0) ? surplus_q.need : WordW'(1);
+    charge_d.keep_reserve = (mode == SweepSurplus) && reserve_hold &&
+        (ReserveW'(room) >= reserve) && reserve_left[LeftW] && !absorber_after;
+    charge_d.keep_ok = !reserve_down[LeftW] && (reserve_down[LeftW-1:0] >= LeftW'(keep_need));
+    charge_d.keep_words = reserve_down[WordW-1:0];
+
+    // After a cut-down grant the slot absorbs when its remainder is at least the room after its
+    // extras, since the reserve is what stays
+    charge_d.absorber = charge_d.keep_reserve ? (surplus_q.rem_least >= charge_d.room.avail) :
+        absorber_after;
 
     // Heads still on their way to the SRAM, newest last
     charge_d.list = offer_q.list;
@@ -647,7 +669,8 @@ module olv_sweep_charge
       shortfall      <= 1'b0;
     end else if (fire) begin
       if (alloc) begin
-        room <= charge_q.fits ? charge_q.rest : '0;
+        if (charge_q.keep_reserve) room <= reserve[WordW-1:0];
+        else room <= charge_q.fits ? charge_q.rest : '0;
       end
       if (link) begin
         open_vec[onu_index(offer_q.onu)] <= 1'b1;
@@ -715,28 +738,37 @@ module olv_sweep_charge
 
   assign busy = offer_valid || charge_valid || post_valid || post_link;
 
-  // Reserve: G and the extras of the largest new burst
-  always_comb begin
-    overhead_largest = '0;
-    for (int profile = 0; profile < Config.num_profile; profile++) begin
-      if (overhead[profile] > overhead_largest) overhead_largest = overhead[profile];
-    end
-  end
+  // Reserve: G and the extras of the largest new burst. The live overheads and G change only in
+  // a commit, so the largest is found one profile a cycle from the start of each map, well before
+  // the assured sweep first reads the reserve.
+  assign reserve_profile = ReserveW'(sched.min_grant) + ReserveW'(overhead[scan_profile]) +
+      ReserveW'(PloamWords + 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve <= '0;
-    end else begin
-      reserve <= ReserveW'(sched.min_grant) + ReserveW'(overhead_largest) + ReserveW'(PloamWords + 1);
+      reserve      <= '0;
+      scan_profile <= '0;
+      scan_busy    <= 1'b0;
+    end else if (fixed_start) begin
+      reserve      <= '0;
+      scan_profile <= '0;
+      scan_busy    <= 1'b1;
+    end else if (scan_busy) begin
+      if (reserve_profile > reserve) reserve <= reserve_profile;
+      scan_profile <= scan_profile + 1'b1;
+      if (32'(scan_profile) == Config.num_profile - 1) scan_busy <= 1'b0;
     end
   end
 
-  // Absorbers after the assured sweep, and whether one has its burst open. A surplus grant to an
-  // absorber opens its burst and ends the hold for the pass.
+  // Absorbers after the assured sweep, and whether one has its burst open. A slot with no
+  // allocation yet counts the extras that its first one costs. The hold ends at the first surplus
+  // grant after which the slot absorbs with its burst open.
+  assign settled_bound = (ReserveW + 1)'(post_q.state.grant) + (ReserveW + 1)'(reserve) -
+      (state_new.alloc ? '0 : (ReserveW + 1)'(post_q.extras));
   assign settled_absorber = post_q.eligible && surplus_eligible(
       post_q.conf, post_q.state
-  ) && (ReserveW'(post_q.state.demand - post_q.state.grant) >= reserve) &&
-      (ReserveW'(post_q.conf.max_words - post_q.state.grant) >= reserve);
+  ) && ((ReserveW + 1)'(post_q.state.demand) >= settled_bound) &&
+      ((ReserveW + 1)'(post_q.conf.max_words) >= settled_bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -888,6 +920,29 @@ module olv_sweep_charge
       (post_valid && !wr_done || post_link && !link_done) && !abandon |=> $stable(
       post_q
   ));
+
+  // The reserve is G plus the extras of the largest live burst once the scan is over, and no
+  // sweep that reads it runs before then
+  logic [WordW-1:0] overhead_largest;
+
+  always_comb begin
+    overhead_largest = '0;
+    for (int profile = 0; profile < Config.num_profile; profile++) begin
+      if (overhead[profile] > overhead_largest) overhead_largest = overhead[profile];
+    end
+  end
+
+  olv_sweep_charge_reserve_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !scan_busy && !fixed_start && mode != SweepFixed && (visit_take || charge_valid) |->
+          reserve == ReserveW'(sched.min_grant) + ReserveW'(overhead_largest) +
+          ReserveW'(PloamWords + 1));
+
+  // A grant cut down for the reserve leaves exactly the reserve and lets the round go on
+  olv_sweep_charge_keep_down_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mode == SweepSurplus && alloc && charge_q.keep_reserve |-> !surplus_grant.cut
+          ##1 room == reserve[WordW-1:0] && room != '0);
 
   olv_sweep_charge_done_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
