@@ -825,11 +825,12 @@ their burst open or closed as that visit leaves it, and again at each surplus vi
 grants made so far. When the assured sweep has left an absorber whose burst was closed and none
 whose burst was open, the pass holds the reserve. While R is at least the reserve, a surplus
 grant that would leave R below it is cut down to R less its extras less the reserve, and a probe
-that would leave R below it is not made, unless the slot is an absorber with its burst open after
-the grant. A slot whose grant cut down this way fails the minimum-grant test, or whose probe is
-not made, is passed by for want of room, as above. The hold ends for the pass at the first
-surplus grant after which the slot is an absorber with its burst open, because that burst can
-then take the rest of the room in that round or a later one. For example, with bursts of 360
+that would leave R below it is not made, unless the slot can take the whole room: its remaining
+demand and its remaining maximum, each plus its extras, are both at least R at its visit. A slot
+whose grant cut down this way fails the minimum-grant test, or whose probe is not made, is passed
+by for want of room, as above. The hold ends for the pass at the first surplus grant to a slot
+that can take the whole room, because its burst is then open and can take the rest of the room
+in that round or a later one. For example, with bursts of 360
 extra words and G = 16, 100 T-CONTs capped at 25 words on ONUs of their own ahead of four
 unlimited ones would leave 370 words without the reserve, too few for an unlimited T-CONT's new
 burst. With the reserve of 388 words the last capped T-CONTs are passed by instead, and the first
@@ -904,8 +905,8 @@ Later rounds
 Every fresh round after the first has Q = floor(256 * (R - E + n) / W), with R - E + n taken as 0
 when E exceeds R + n, from the R, W, E and n that the round before it left. The last fresh round
 that a pass can run (fresh round ``max_rounds``, the fourth in the shipped builds) has at least
-Q = 256 * G, so that every open slot can take at least its smallest record in it, and the room
-does not stay idle while slots are held. That round
+Q = 256 * G when it is not the first, so that every open slot can take at least its smallest
+record in it, and the room does not stay idle while slots are held. That round
 gathers W
 and n over the slots that are open for surplus after their visit, except a slot passed by for want
 of room in that visit (passed-over slots of a finishing round count with their state unchanged):
