@@ -157,10 +157,16 @@ package olv_model_pkg;
     return (numerator + denominator - 1) / denominator;
   endfunction
 
-  // Quanta, deficits, allowances and the level saturate at 24 bits
+  // Quanta and the level saturate at 24 bits
   function automatic int saturate_fraction(longint value);
     if (value < 0) return 0;
     return (value > longint'(QuantumLimit)) ? QuantumLimit : int'(value);
+  endfunction
+
+  // Deficits and allowances are signed and saturate above only. A debt is at most half a record,
+  // so it never comes near the lower end of 25 bits.
+  function automatic int saturate_deficit(longint value);
+    return (value > longint'(DeficitLimit)) ? DeficitLimit : int'(value);
   endfunction
 
   class olv_model;
@@ -258,6 +264,7 @@ package olv_model_pkg;
     bit latest_hold;
     bit latest_hold_ended;
     int latest_reserve_passed;
+    int latest_reserve_cut;
 
     // What the latest pass consumed and counted, and its state after the
     // fixed sweep, for a pass that turns out to have been cut short
@@ -580,7 +587,7 @@ package olv_model_pkg;
       rd[6] = live.assured_rate;
       rd[7] = (live.max_words & 'hFFFF) | ((live.weight & 'hFF) << 16);
       rd[8] = (slot_state[slot].demand & 'hFFFF) | ((slot_state[slot].grant & 'hFFFF) << 16);
-      rd[9] = slot_state[slot].deficit & 'hFF_FFFF;
+      rd[9] = slot_state[slot].deficit;
       found = (shadow.valid && shadow.alloc_id == alloc_id) || (live.valid && live.alloc_id == alloc_id);
     endfunction
 
@@ -1019,6 +1026,7 @@ package olv_model_pkg;
       latest_hold = 0;
       latest_hold_ended = 0;
       latest_reserve_passed = 0;
+      latest_reserve_cut = 0;
       first_allocations.delete();
       pass_events.delete();
       assured_events.delete();
@@ -1283,13 +1291,25 @@ package olv_model_pkg;
       return live_param.min_grant + overhead + PloamOverheadWords + 1;
     endfunction
 
-    // An open slot whose remaining demand and maximum can both take the reserve
+    // An open slot that can take a room of the reserve whole: its remaining demand and maximum,
+    // each with what its next allocation costs beyond its data words, both reach the reserve
     function bit absorber(int slot);
       int granted = slot_state[slot].grant;
+      int extras = extras_of(slot);
       return open_for_surplus(
           slot
-      ) && slot_state[slot].demand - granted >= reserve_words &&
-          live_tcont[slot].max_words - granted >= reserve_words;
+      ) && slot_state[slot].demand - granted + extras >= reserve_words &&
+          live_tcont[slot].max_words - granted + extras >= reserve_words;
+    endfunction
+
+    // Whether a grant of `words` would leave the slot an absorber with its burst open. The grant
+    // makes its allocation, so no extras are left to count.
+    function bit absorber_after(int slot, int words);
+      model_tcont_conf_t conf = live_tcont[slot];
+      int granted = slot_state[slot].grant + words;
+      return words > 0 && eligible(slot) && conf.weight > 0 &&
+          slot_state[slot].demand - granted >= reserve_words &&
+          conf.max_words - granted >= reserve_words;
     endfunction
 
     // The pass holds the reserve when the assured sweep leaves an absorber with its burst closed
@@ -1300,12 +1320,12 @@ package olv_model_pkg;
       else closed = 1;
     endfunction
 
-    // While the pass holds the reserve and R can cover it, a new burst for a slot that is not an
-    // absorber must leave the reserve
+    // While the pass holds the reserve and R can cover it, a grant or probe must leave the reserve
+    // unless it leaves the slot an absorber with its burst open
     function bit spends_reserve(int slot, int words, int extras);
       if (!reserve_hold || room < reserve_words) return 0;
-      if (onu_open[live_tcont[slot].onu]) return 0;
-      return room - words - extras < reserve_words;
+      if (room - words - extras >= reserve_words) return 0;
+      return !absorber_after(slot, words);
     endfunction
 
     // Surplus rounds
@@ -1325,17 +1345,40 @@ package olv_model_pkg;
 
     // Allowance of a deficit and weight at a quantum, all in 1/256 of a word
     function int allowance_of(int deficit, int weight, int quantum);
-      return saturate_fraction(longint'(deficit) + longint'(weight) * longint'(quantum));
+      return saturate_deficit(longint'(deficit) + longint'(weight) * longint'(quantum));
     endfunction
 
-    // Whole words that an allowance lets the slot take
+    // Whole words that an allowance lets the slot take, none on a debt
     function int candidate_of(int slot, int allowance);
       int granted = slot_state[slot].grant;
+      if (allowance < 0) return 0;
       return min2(
           allowance / FractionScale,
           min2(
               slot_state[slot].demand - granted, live_tcont[slot].max_words - granted)
       );
+    endfunction
+
+    // Smallest record that passes the minimum-grant test, for an open slot
+    function int smallest_record(int slot);
+      int granted = slot_state[slot].grant;
+      if (granted >= live_param.min_grant) return 1;
+      return min2(
+          live_param.min_grant - granted,
+          min2(
+              slot_state[slot].demand - granted, live_tcont[slot].max_words - granted)
+      );
+    endfunction
+
+    // Candidate after the raise: one that fails the test becomes the smallest record once the
+    // allowance reaches half of it, and the rest of that record is left as a debt
+    function int raised_candidate(int slot, int allowance);
+      int candidate = candidate_of(slot, allowance);
+      int record_words;
+      if (passes_min_grant(slot, candidate)) return candidate;
+      record_words = smallest_record(slot);
+      if (2 * longint'(allowance) >= longint'(FractionScale) * record_words) return record_words;
+      return candidate;
     endfunction
 
     // The minimum grant is tested on the T-CONT's record in the map
@@ -1347,9 +1390,10 @@ package olv_model_pkg;
           candidate == live_tcont[slot].max_words - granted;
     endfunction
 
-    // What a slot at its maximum with demand left keeps of a rest
+    // What a slot at its maximum with demand left keeps of a rest. A debt carried into the pass
+    // counts as nothing carried.
     function int kept_at_maximum(int slot, int rest);
-      int start = deficit_start[slot];
+      int start = max2(deficit_start[slot], 0);
       int excess = rest - start;
       longint max_fraction = longint'(FractionScale) * live_tcont[slot].max_words;
       if (rest <= start) return rest;
@@ -1395,11 +1439,13 @@ package olv_model_pkg;
       if (unfinished && slot >= resume && !(turn_open && slot == resume))
         reach = saturate_fraction(longint'(level) + longint'(unfinished_quantum));
       allowance  = allowance_of(deficit, conf.weight, reach);
-      candidate  = candidate_of(slot, allowance);
+      candidate  = raised_candidate(slot, allowance);
       rest_words = min2(slot_state[slot].demand - granted, conf.max_words - granted);
+
+      // A raised slot adds its whole record
       if (passes_min_grant(slot, candidate)) begin
-        level_words += (longint'(allowance) < FractionScale * rest_words) ? longint'(allowance) :
-            FractionScale * rest_words;
+        longint offered = max2(allowance, FractionScale * candidate);
+        level_words += (offered < FractionScale * rest_words) ? offered : FractionScale * rest_words;
         level_extras = min2(level_extras + pending_extras_of(slot, counted), WordLimit);
       end
       if (candidate < slot_state[slot].demand - granted && candidate < conf.max_words - granted)
@@ -1440,7 +1486,7 @@ package olv_model_pkg;
       if (!open_for_surplus(slot)) return;
       weights += live_tcont[slot].weight;
       count++;
-      candidate = candidate_of(slot, slot_state[slot].deficit);
+      candidate = raised_candidate(slot, slot_state[slot].deficit);
       if (passes_min_grant(slot, candidate))
         extras = min2(extras + pending_extras_of(slot, counted), WordLimit);
     endfunction
@@ -1490,6 +1536,10 @@ package olv_model_pkg;
           end else begin
             quantum = later_quantum();
           end
+
+          // The last fresh round lets every open slot take at least its smallest record
+          if (fresh_rounds == max_rounds)
+            quantum = max2(quantum, FractionScale * live_param.min_grant);
         end
         level = (round == 1) ? quantum : saturate_fraction(longint'(level) + quantum);
         latest_quanta.push_back(quantum);
@@ -1540,20 +1590,19 @@ package olv_model_pkg;
         return;
       end
 
-      // Probe
+      // Probe. Under the hold it is not made when it would leave less than the reserve.
       if (probes && conf.source == SourceMonitor && demand == 0 && max_words > 0 &&
           !slot_state[slot].allocated && slot_state[slot].poll_age >= live_param.poll_interval)
       begin
         int words = min2(min_grant, max_words);
         int extras = extras_of(slot);
+        if (words + extras > room) return;
         if (spends_reserve(slot, words, extras)) begin
           latest_reserve_passed++;
           return;
         end
-        if (words + extras <= room) begin
-          allocate(slot, words, extras, 0);
-          slot_state[slot].probe = words;
-        end
+        allocate(slot, words, extras, 0);
+        slot_state[slot].probe = words;
         return;
       end
 
@@ -1563,11 +1612,10 @@ package olv_model_pkg;
 
       // Weighted grant
       if (open_for_surplus(slot)) begin
-        int candidate = candidate_of(slot, allowance);
+        int candidate = raised_candidate(slot, allowance);
         int extras = extras_of(slot);
-        bit absorbs = absorber(slot);
-        int words;
-
+        bit fits = (candidate + extras <= room);
+        int words = fits ? candidate : room - extras;
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
@@ -1575,45 +1623,47 @@ package olv_model_pkg;
           return;
         end
 
-        // Passed by to keep the reserve
-        if (!absorbs && spends_reserve(slot, min2(candidate, room - extras), extras)) begin
+        // No record of the slot fits in what is left: passed by, and the round goes on
+        if (!fits && (room < extras || granted + words < min_grant)) begin
           slot_state[slot].deficit = allowance;
           passed = 1;
-          latest_reserve_passed++;
           return;
         end
 
-        if (candidate + extras <= room) begin
-          words  = candidate;
-          resume = (slot + 1) % num_tcont;
-        end else begin
-          words = room - extras;
-
-          // No record of the slot fits in what is left: passed by, and the round goes on
-          if (room < extras || granted + words < min_grant) begin
+        // Cut down to keep the reserve, or passed by when what is left fails the test
+        if (spends_reserve(slot, words, extras)) begin
+          words = room - extras - reserve_words;
+          fits  = 1;
+          if (!passes_min_grant(slot, words)) begin
             slot_state[slot].deficit = allowance;
             passed = 1;
+            latest_reserve_passed++;
             return;
           end
+          latest_reserve_cut++;
+        end
+
+        if (fits) begin
+          resume = (slot + 1) % num_tcont;
+        end else begin
           resume = slot;
           turn_open = 1;
           cut = 1;
         end
-        if (words > 0) begin
-          allocate(slot, words, extras, 0);
-          slot_state[slot].surplus += words;
-          if (absorbs && reserve_hold) begin
-            reserve_hold = 0;
-            latest_hold_ended = 1;
-          end
+        allocate(slot, words, extras, 0);
+        slot_state[slot].surplus += words;
+        if (reserve_hold && absorber(slot)) begin
+          reserve_hold = 0;
+          latest_hold_ended = 1;
         end
 
         // Whole remaining maximum with demand left keeps one pass's excess or what it was owed
-        // when the rounds began; whole demand below G keeps up to one more such grant
+        // when the rounds began. Whole demand at G or more keeps only a debt, and below G up to
+        // one more such grant.
         if (words == max_words - granted && demand - granted > words)
           slot_state[slot].deficit = kept_at_maximum(slot, allowance - FractionScale * words);
         else if (words == demand - granted && granted + words >= min_grant)
-          slot_state[slot].deficit = 0;
+          slot_state[slot].deficit = min2(allowance - FractionScale * words, 0);
         else if (words == demand - granted)
           slot_state[slot].deficit = min2(allowance - FractionScale * words, FractionScale * words);
         else slot_state[slot].deficit = allowance - FractionScale * words;
@@ -1804,8 +1854,9 @@ package olv_model_pkg;
       return latest_start;
     endfunction
 
-    // Whether the latest pass's surplus rounds began holding the reserve, whether a grant to an
-    // absorber ended the hold, and how many visits it passed by to keep the reserve
+    // Whether the latest pass's surplus rounds began holding the reserve, whether a grant that
+    // left an absorber with its burst open ended the hold, how many visits it passed by to keep the
+    // reserve and how many grants it cut down
     function bit reserve_held();
       return latest_hold;
     endfunction
@@ -1816,6 +1867,10 @@ package olv_model_pkg;
 
     function int reserve_passed_count();
       return latest_reserve_passed;
+    endfunction
+
+    function int reserve_cut_count();
+      return latest_reserve_cut;
     endfunction
 
     function int reserve();

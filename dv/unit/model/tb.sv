@@ -551,8 +551,8 @@ module tb;
     end
   endtask
 
-  // A candidate whose record stays below the minimum grant is held, and a slot whose record
-  // cannot reach it in the room left is passed by, small configuration
+  // A candidate raised to a record of G that cannot fit in the room left is passed by, small
+  // configuration
   task automatic minimum_grant();
     olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
     int unsigned read_back[10];
@@ -568,50 +568,294 @@ module tb;
     model.status(60, 2, 60, 1, 100, 0, 1);
 
     // Map 62: R = 11, W = 1, E = 1, L = 0, so Q = 256 * 10 = 2,560. Alloc-ID
-    // 2 has a candidate of 10 words on an empty record and is held with
-    // 2,560. A held deficit alone does not pass, so round 2 sets no extras
-    // aside: W = 1, n = 1 and Q = 256 * 12 = 3,072, so A = 5,632. The
-    // candidate of 22 passes but does not fit with its DBRu, and the 10 words
-    // left would make a record below 16, so the slot is passed by with 5,632
-    // and P stays at 0. It sits out the next round's W, so no third round
-    // runs, and round 2 reached slot N-1. L = 2,560 + 3,072.
+    // 2 has a candidate of 10 words on an empty record, at least half of 16,
+    // so it is raised to 16. With its DBRu that does not fit, and the 10 words
+    // left would make a record below 16, so the slot is passed by with 2,560
+    // and P stays at 0. It sits out the next round's W, so no second round
+    // runs. L = 2,560.
     model.strobe(61, OutcomeNormal);
     expect_maps(model, "minimum grant map 62", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
     expect_value("minimum grant quantum 62", model.quantum(), 2560);
-    expect_value("minimum grant rounds 62", model.rounds_run(), 2);
-    expect_value("minimum grant round 2 quantum 62", model.round_quantum(2), 3072);
-    expect_value("minimum grant deficit 62", read_back[9], 5632);
+    expect_value("minimum grant rounds 62", model.rounds_run(), 1);
+    expect_value("minimum grant round 2 quantum 62", model.round_quantum(2), 0);
+    expect_value("minimum grant deficit 62", read_back[9], 2560);
     expect_value("minimum grant resume 62", model.resume_pointer(), 0);
     expect_value("minimum grant turn 62", model.resume_turn_open(), 0);
     expect_value("minimum grant unfinished 62", model.round_unfinished(), 0);
-    expect_value("minimum grant level 62", model.carried_level(), 5632);
+    expect_value("minimum grant level 62", model.carried_level(), 2560);
 
-    // Map 63: at A_L = 5,632 + 5,632 the slot adds 11,264 to F against
-    // 256 * (R - E_L) = 2,560, and the step from L falls below 0, so the
-    // fresh round runs at 0. The slot is passed by again with its deficit of
-    // 5,632, and L = 0.
+    // Map 63: at A_L = 2,560 + 2,560 the slot's candidate of 20 words passes
+    // and adds 5,120 to F against 256 * (R - E_L) = 2,560 with W_L = 1, and
+    // the step from L lands at 0. The fresh round runs at 0, the slot is
+    // raised and passed by again with its deficit of 2,560, and L = 0.
     model.strobe(62, OutcomeNormal);
     expect_maps(model, "minimum grant map 63", '{record(1, 0, 3989, 0, 0, 0)},
                 '{record(1, 0, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 63", read_back[9], 5632);
+    expect_value("minimum grant deficit 63", read_back[9], 2560);
     expect_value("minimum grant quantum 63", model.quantum(), 0);
     expect_value("minimum grant rounds 63", model.rounds_run(), 1);
     expect_value("minimum grant level 63", model.carried_level(), 0);
 
     // Map 64: report age 2 with demand brings a poll, which leads the burst.
     // Only 10 words of room are left, the start from L = 0 has
-    // 256 * 10 - S below 0 and runs at 0, and the slot is passed by again
-    // with 5,632.
+    // 256 * 10 - S = 0 and runs at 0, and the slot is passed by again with
+    // 2,560.
     model.strobe(63, OutcomeNormal);
     expect_maps(model, "minimum grant map 64",
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)},
                 '{record(2, 0, 1, 1, 0, 0), record(1, 1, 3989, 0, 0, 0)});
     model.read_tcont(2, read_back, found);
-    expect_value("minimum grant deficit 64", read_back[9], 5632);
+    expect_value("minimum grant deficit 64", read_back[9], 2560);
     expect_value("minimum grant level 64", model.carried_level(), 0);
+  endtask
+
+  // ONU 0 on profile 0, a fixed T-CONT (Alloc-ID 1) that leaves `room` words, G and no polls
+  function automatic void fixed_room(olv_model model, int frame, int room, int min_grant);
+    onu_set(model, frame, 0, 0, 1);
+    push(model, frame, OpParamSet, 0, min_grant);
+    push(model, frame, OpParamSet, 1, 255);
+    tcont_set(model, frame, 1, 0, SourceFixed, 0, rate(SmallFrame - room), 0, SmallFrame - room, 0);
+  endfunction
+
+  function automatic void reports(olv_model model, int frame, int first, int last, int bufocc);
+    for (int alloc_id = first; alloc_id <= last; alloc_id++)
+      model.status(frame, alloc_id, frame, 1, bufocc, 0, 1);
+  endfunction
+
+  // A candidate that fails the minimum grant is raised to its smallest record once its allowance
+  // reaches half of it, and the rest of the record is a debt that later quanta pay back, small
+  // configuration
+  task automatic raised_record();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    fixed_room(model, 699, 130, 64);
+    tcont_set(model, 699, 2, 0, SourceReport, 0, 0, 0, 1000, 1);
+    tcont_set(model, 699, 3, 0, SourceReport, 0, 0, 0, 1000, 3);
+    push(model, 699, OpCommit);
+    model.strobe(700, OutcomeNone);
+    expect_maps(model, "raise map 701", '{record(1, 0, 3870, 0, 0, 0)},
+                '{record(1, 0, 3870, 0, 0, 0)});
+    reports(model, 700, 2, 3, 5000);
+
+    // Map 702 from L = 0: R = 130, W = 4, E = 2, so Q = 256 * 128 / 4 = 8,192.
+    // Alloc-ID 2 has 32 words, exactly half of G = 64, and is raised to 64
+    // with a debt of 8,192 (R 65). Alloc-ID 3 wants 96 and is cut to the 64
+    // left, keeping 24,576 - 16,384 = 8,192 with its turn open.
+    model.strobe(701, OutcomeNormal);
+    expect_maps(model, "raise map 702",
+                '{
+                    record(3, 0, 65, 1, 0, 0),
+                    record(2, 65, 65, 1, 0, 0),
+                    record(1, 130, 3870, 0, 0, 0)
+                },
+                '{record(1, 0, 3870, 0, 0, 0)});
+    expect_value("raise quantum 702", model.quantum(), 8192);
+    expect_value("raise rounds 702", model.rounds_run(), 1);
+    expect_value("raise level 702", model.carried_level(), 8192);
+    expect_value("raise resume 702", model.resume_pointer(), 3);
+    expect_value("raise turn 702", model.resume_turn_open(), 1);
+    expect_value("raise unfinished quantum 702", model.unfinished_round_quantum(), 8192);
+    model.read_tcont(2, read_back, found);
+    expect_value("raise debt 702", int'(read_back[9]), -8192);
+    expect_value("raise debt bits 702", read_back[9], 32'hFFFF_E000);
+    model.read_tcont(3, read_back, found);
+    expect_value("raise cut deficit 702", read_back[9], 8192);
+
+    // Map 703: Alloc-ID 2 lies below P and counts at L with A_L = 0, which
+    // fails, so W_L = 1. Alloc-ID 3 at P with its turn open has
+    // A_L = 8,192 + 3 * 8,192 and adds 32,768 to F, W_L = 4 and E_L = 1. The
+    // step up gives Q = 8,192 + (256 * 129 - 32,768) / 4 = 8,256. In the
+    // finishing round Alloc-ID 3 has 32 words on its deficit alone and is
+    // raised to 64 (debt 8,192, R 65). Fresh round 1 leaves Alloc-ID 2 at
+    // -8,192 + 8,256 = 64, held, and gives Alloc-ID 3 64 on 16,576 (keeps
+    // 192, R 1). Round 2 has E = 0 and Q = 256 * 3 / 4 = 192: Alloc-ID 2 pays
+    // on to 256, and Alloc-ID 3 is cut to the last word (keeps 512).
+    reports(model, 701, 2, 3, 5000);
+    model.strobe(702, OutcomeNormal);
+    expect_maps(model, "raise map 703", '{record(3, 0, 130, 1, 0, 0), record(1, 130, 3870, 0, 0, 0)},
+                '{record(1, 0, 3870, 0, 0, 0)});
+    expect_value("raise finishing 703", model.finishing_round(), 1);
+    expect_value("raise rounds 703", model.rounds_run(), 3);
+    expect_value("raise quantum 703", model.quantum(), 8256);
+    expect_value("raise round 3 quantum 703", model.round_quantum(3), 192);
+    expect_value("raise level 703", model.carried_level(), 16640);
+    expect_value("raise resume 703", model.resume_pointer(), 3);
+    expect_value("raise turn 703", model.resume_turn_open(), 1);
+    model.read_tcont(2, read_back, found);
+    expect_value("raise debt paid 703", read_back[9], 256);
+    model.read_tcont(3, read_back, found);
+    expect_value("raise cut deficit 703", read_back[9], 512);
+
+    // Map 704: at L = 16,640 Alloc-ID 2 has A_L = 16,896 and Alloc-ID 3
+    // 512 + 3 * 16,640 = 50,432, both pass, so F = 67,328 with E_L = 2 and
+    // W_L = 4, and the step down gives Q = 16,640 - 34,560 / 4 = 8,000. The
+    // finishing round holds Alloc-ID 3 at 512. In the fresh round the held
+    // Alloc-ID 2 reaches 8,256, just over half its record, and takes 64 with
+    // a debt of 8,128 (R 65). Alloc-ID 3 wants 95 on 24,512 and is cut to 64.
+    reports(model, 702, 2, 3, 5000);
+    model.strobe(703, OutcomeNormal);
+    expect_maps(model, "raise map 704",
+                '{
+                    record(3, 0, 65, 1, 0, 0),
+                    record(2, 65, 65, 1, 0, 0),
+                    record(1, 130, 3870, 0, 0, 0)
+                },
+                '{record(1, 0, 3870, 0, 0, 0)});
+    expect_value("raise quantum 704", model.quantum(), 8000);
+    expect_value("raise rounds 704", model.rounds_run(), 2);
+    expect_value("raise level 704", model.carried_level(), 8192);
+    expect_value("raise turn 704", model.resume_turn_open(), 1);
+    model.read_tcont(2, read_back, found);
+    expect_value("raise debt 704", int'(read_back[9]), -8128);
+    model.read_tcont(3, read_back, found);
+    expect_value("raise cut deficit 704", read_back[9], 8128);
+  endtask
+
+  // A grant of the whole remaining demand at G or more clears the deficit but keeps a debt,
+  // small configuration
+  task automatic whole_demand_debt();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    fixed_room(model, 799, 200, 64);
+    tcont_set(model, 799, 2, 0, SourceReport, 0, 0, 0, 1000, 1);
+    tcont_set(model, 799, 3, 0, SourceReport, 0, 0, 0, 1000, 3);
+    push(model, 799, OpCommit);
+    model.strobe(800, OutcomeNone);
+    model.status(800, 2, 800, 1, 64, 0, 1);
+    model.status(800, 3, 800, 1, 80, 0, 1);
+
+    // Map 802: Q = 256 * 198 / 4 = 12,672. Alloc-ID 2 has 49 words, is raised
+    // to its whole demand of 64 and keeps min(0, 12,672 - 16,384) = -3,712.
+    // Alloc-ID 3 takes its whole demand of 80 on 38,016 and keeps
+    // min(0, 17,536) = 0. Neither is open after that, so one round runs.
+    model.strobe(801, OutcomeNormal);
+    expect_maps(model, "whole demand map 802",
+                '{
+                    record(3, 0, 81, 1, 0, 0),
+                    record(2, 81, 65, 1, 0, 0),
+                    record(1, 146, 3800, 0, 0, 0)
+                },
+                '{record(1, 0, 3800, 0, 0, 0)});
+    expect_value("whole demand quantum 802", model.quantum(), 12672);
+    expect_value("whole demand rounds 802", model.rounds_run(), 1);
+    expect_value("whole demand resume 802", model.resume_pointer(), 4);
+    model.read_tcont(2, read_back, found);
+    expect_value("whole demand debt 802", int'(read_back[9]), -3712);
+    model.read_tcont(3, read_back, found);
+    expect_value("whole demand cleared 802", read_back[9], 0);
+  endtask
+
+  // The last fresh round has a quantum of at least 256 * G, so held slots get their records
+  // there, small configuration
+  task automatic last_round_floor();
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    int unsigned read_back[10];
+    bit found;
+
+    fixed_room(model, 899, 72, 64);
+    for (int alloc_id = 2; alloc_id < 18; alloc_id++)
+      tcont_set(model, 899, alloc_id, 0, SourceReport, 0, 0, 0, 1000, 1);
+    push(model, 899, OpCommit);
+    model.strobe(900, OutcomeNone);
+    reports(model, 900, 2, 17, 5000);
+
+    // Map 902: R = 72, W = 16 and E = 16, so Q = 256 * 56 / 16 = 896. Every
+    // slot is held, and rounds 2 and 3 have E = 0 and Q = 256 * 88 / 16 =
+    // 1,408, which leaves them at 3,712. Round 4 would have 1,408 too, 20
+    // words with nothing granted, but as the last fresh round it runs at
+    // 256 * 64. Alloc-ID 2 then wants 78 words and is cut to the 71 left
+    // (keeps 20,096 - 18,176 = 1,920).
+    model.strobe(901, OutcomeNormal);
+    expect_maps(model, "floor map 902", '{record(2, 0, 72, 1, 0, 0), record(1, 72, 3928, 0, 0, 0)},
+                '{record(1, 0, 3928, 0, 0, 0)});
+    expect_value("floor rounds 902", model.rounds_run(), 4);
+    expect_value("floor quantum 902", model.quantum(), 896);
+    expect_value("floor round 2 quantum 902", model.round_quantum(2), 1408);
+    expect_value("floor round 3 quantum 902", model.round_quantum(3), 1408);
+    expect_value("floor round 4 quantum 902", model.round_quantum(4), 16384);
+    expect_value("floor level 902", model.carried_level(), 20096);
+    expect_value("floor resume 902", model.resume_pointer(), 2);
+    expect_value("floor turn 902", model.resume_turn_open(), 1);
+    expect_value("floor unfinished quantum 902", model.unfinished_round_quantum(), 16384);
+    model.read_tcont(2, read_back, found);
+    expect_value("floor cut deficit 902", read_back[9], 1920);
+    model.read_tcont(3, read_back, found);
+    expect_value("floor held deficit 902", read_back[9], 3712);
+  endtask
+
+  // Under the hold a grant that would leave R below the reserve is cut down to keep it, or passed
+  // by when what is left fails the minimum grant. The absorber is on ONU 1 (overhead 20) behind a
+  // T-CONT capped at 30 words on ONU 0, whose burst the fixed T-CONT opens. Reserve 16 + 20 + 13.
+  function automatic olv_model reserve_population(int room);
+    olv_model model = new(SmallTconts, SmallOnus, SmallFrame, 4, 4, 4, 8, 0);
+    push(model, 999, OpProfileSet, 1, 20);
+    fixed_room(model, 999, room, 16);
+    onu_set(model, 999, 1, 1, 1);
+    tcont_set(model, 999, 2, 0, SourceReport, 0, 0, 0, 30, 1);
+    tcont_set(model, 999, 3, 1, SourceReport, 0, 0, 0, 1000, 1);
+    push(model, 999, OpCommit);
+    model.strobe(1000, OutcomeNone);
+    reports(model, 1000, 2, 3, 5000);
+    return model;
+  endfunction
+
+  task automatic reserve_cut();
+    olv_model model = reserve_population(75);
+    int unsigned read_back[10];
+    bit found;
+
+    // Map 1002, R = 75: E = 22 and Q = 256 * 53 / 2 = 6,784. Alloc-ID 2
+    // would take 26 words and leave 48, so it is cut down to 75 - 1 - 49 = 25
+    // (keeps 384, R 49). Alloc-ID 3 takes 26 with 21 extras and is left an
+    // absorber with its burst open, so the hold ends (keeps 128, R 2). Round 2
+    // has E = 0 and Q = 256 * 4 / 2 = 512, and Alloc-ID 2 is cut to the last
+    // 2 words of its 3.
+    model.strobe(1001, OutcomeNormal);
+    expect_maps(model, "reserve cut map 1002",
+                '{
+                    record(2, 0, 28, 1, 0, 0),
+                    record(1, 28, 3925, 0, 0, 0),
+                    record(3, 3973, 27, 1, 0, 1)
+                },
+                '{record(1, 0, 3925, 0, 0, 0)});
+    expect_value("reserve cut reserve", model.reserve(), 49);
+    expect_value("reserve cut held", model.reserve_held(), 1);
+    expect_value("reserve cut ended", model.reserve_hold_ended(), 1);
+    expect_value("reserve cut grants cut", model.reserve_cut_count(), 1);
+    expect_value("reserve cut passed", model.reserve_passed_count(), 0);
+    expect_value("reserve cut surplus", model.surplus_words(2), 27);
+    expect_value("reserve cut level", model.carried_level(), 6784 + 512);
+    model.read_tcont(2, read_back, found);
+    expect_value("reserve cut deficit", read_back[9], 384);
+
+    // Map 1002, R = 60: Q = 256 * 38 / 2 = 4,864. Alloc-ID 2 would leave 40,
+    // and cut down to 10 it fails G, so it is passed by with 4,864. Alloc-ID 3
+    // takes 19 and ends the hold (R 20). Round 2 has W = n = 1 and
+    // Q = 256 * 21 = 5,376, and Alloc-ID 2 is cut to 19 of its 30 words
+    // (keeps 10,240 - 4,864).
+    model = reserve_population(60);
+    model.strobe(1001, OutcomeNormal);
+    expect_maps(model, "reserve pass map 1002",
+                '{
+                    record(2, 0, 20, 1, 0, 0),
+                    record(1, 20, 3940, 0, 0, 0),
+                    record(3, 3980, 20, 1, 0, 1)
+                },
+                '{record(1, 0, 3940, 0, 0, 0)});
+    expect_value("reserve pass held", model.reserve_held(), 1);
+    expect_value("reserve pass ended", model.reserve_hold_ended(), 1);
+    expect_value("reserve pass grants cut", model.reserve_cut_count(), 0);
+    expect_value("reserve pass passed", model.reserve_passed_count(), 1);
+    expect_value("reserve pass round 2 quantum", model.round_quantum(2), 5376);
+    model.read_tcont(2, read_back, found);
+    expect_value("reserve pass deficit", read_back[9], 5376);
   endtask
 
   // Hints and PLOAMu requests across fallback maps, co build, small
@@ -1139,6 +1383,10 @@ module tb;
     weighted_surplus();
     second_round();
     minimum_grant();
+    raised_record();
+    whole_demand_debt();
+    last_round_floor();
+    reserve_cut();
     cut_turn();
     water_fill();
     map_loss();
