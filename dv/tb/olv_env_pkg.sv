@@ -46,7 +46,6 @@ package olv_env_pkg;
   import olv_pkg::AllocW;
   import olv_pkg::ApbAddrW;
   import olv_pkg::BufOccW;
-  import olv_pkg::DeficitW;
   import olv_pkg::QuantumW;
   import olv_pkg::FrameW;
   import olv_pkg::SlotW;
@@ -1734,7 +1733,7 @@ package olv_env_pkg;
         do read(RegStatus, status); while (!status[StatusReadDone]);
         if (status[StatusReadFound]) begin
           read(RegRdData0 + 4 * 9, value);
-          model.set_deficit(alloc_id, value[DeficitW-1:0]);
+          model.set_deficit(alloc_id, int'(value));
         end
       end
     endtask

@@ -1432,7 +1432,7 @@ task automatic surplus_read_deficit(int alloc_id, output int deficit);
   env.queued_read(OpReadTcont, alloc_id);
   env.read(RegRdData0 + 4 * 9, value);
   env.release_inputs();
-  deficit = value[olv_pkg::DeficitW-1:0];
+  deficit = int'(value);
 endtask
 
 // Sum of the quanta of the latest pass's rounds that visited the slot: all of them but a
@@ -1447,7 +1447,7 @@ function automatic longint surplus_quanta_visiting(int slot);
 endfunction
 
 task automatic test_surplus_passed_allowance();
-  longint deficit_limit = (longint'(1) << olv_pkg::DeficitW) - 1;
+  longint deficit_limit = olv_model_pkg::DeficitLimit;
   int min_grant;
   int kept;
   int passed_by = 0;
