@@ -1302,16 +1302,6 @@ package olv_model_pkg;
           live_tcont[slot].max_words - granted + extras >= reserve_words;
     endfunction
 
-    // Whether a grant of `words` would leave the slot an absorber with its burst open. The grant
-    // makes its allocation, so no extras are left to count.
-    function bit absorber_after(int slot, int words);
-      model_tcont_conf_t conf = live_tcont[slot];
-      int granted = slot_state[slot].grant + words;
-      return words > 0 && eligible(slot) && conf.weight > 0 &&
-          slot_state[slot].demand - granted >= reserve_words &&
-          conf.max_words - granted >= reserve_words;
-    endfunction
-
     // The pass holds the reserve when the assured sweep leaves an absorber with its burst closed
     // and none with its burst open, each judged with its burst as it stands at its own visit
     function void note_absorber(int slot, ref bit closed, ref bit open);
@@ -1321,11 +1311,12 @@ package olv_model_pkg;
     endfunction
 
     // While the pass holds the reserve and R can cover it, a grant or probe must leave the reserve
-    // unless it leaves the slot an absorber with its burst open
+    // unless it goes to an absorber. The absorber is judged before the grant, with its extras,
+    // because one that can take only the reserve less its extras must still be let in.
     function bit spends_reserve(int slot, int words, int extras);
       if (!reserve_hold || room < reserve_words) return 0;
       if (room - words - extras >= reserve_words) return 0;
-      return !absorber_after(slot, words);
+      return !absorber(slot);
     endfunction
 
     // Surplus rounds
