@@ -11,6 +11,8 @@ typedef struct {
   int passed;
   int passes_passing;
   int whole_pass;
+  int held_last;
+  int held_last_kept;
 } reserve_counts_t;
 
 // Report-sourced and backlogged, or monitor-sourced and idle, on ONU alloc_id % num_onu
@@ -33,6 +35,21 @@ function automatic int reserve_capped_count(int first, int words, int overhead[4
     count++;
   end
   return count;
+endfunction
+
+// Whether the latest pass ran its last fresh round after an assured sweep that left at least the
+// reserve
+function automatic bit reserve_last_round_ran();
+  int room;
+  int weights;
+  int extras;
+  longint deficits;
+  longint words;
+  int short_weight;
+  int level_extras;
+  env.model.level_sums(room, weights, extras, deficits, words, short_weight, level_extras);
+  return room >= env.model.reserve() &&
+      env.model.rounds_run() - int'(env.model.finishing_round()) >= env.model.max_rounds;
 endfunction
 
 // Maps from the next one: each is compared with the model by the environment. Here the fill of
@@ -64,6 +81,12 @@ task automatic reserve_run(string label, int maps, output real lowest, output in
     if (env.model.reserve_held() && !env.model.reserve_hold_ended()) counts.whole_pass++;
     if (env.model.reserve_passed_count() > 0) counts.passes_passing++;
     counts.passed += env.model.reserve_passed_count();
+
+    // Holds that reached the last fresh round with room for the reserve
+    if (env.model.reserve_held() && reserve_last_round_ran()) begin
+      counts.held_last++;
+      if (!env.model.reserve_hold_ended()) counts.held_last_kept++;
+    end
     if (env.verbose)
       $display(
           "%s: map of frame %0d, hold %b, ended %b, %0d passed by for the reserve",
@@ -88,11 +111,12 @@ endtask
 // assured rate, whose burst is open after the assured sweep.
 // shared_later: as shared, but the T-CONT with the assured rate lies after the absorber on its
 // ONU.
-// held: G = 600, 255 capped T-CONTs of weight 8 and one unlimited absorber of weight 1, which
-// stays below G for whole passes.
+// held: G = 600, 255 capped T-CONTs of weight 8 and one unlimited absorber of weight 1, which is
+// often held below half a record of G until late in the pass.
 // probe: late, with monitor-sourced T-CONTs due for a probe between the capped and the unlimited
 // ones.
-// none: late with the unlimited ones capped below the reserve.
+// none: late with the unlimited ones capped one word below the reserve less their own extras, so
+// that none of them is an absorber.
 task automatic test_surplus_reserve();
   string population = "late";
   int variant = 0;
@@ -144,8 +168,12 @@ task automatic test_surplus_reserve();
       for (int slot = count; slot < count + monitors; slot++)
       reserve_tcont(slot, SourceMonitor, 0, 2 * min_grant, 1);
       first_absorber = count + monitors;
-      for (int slot = first_absorber; slot < first_absorber + 4; slot++)
-      reserve_tcont(slot, SourceReport, 0, (population == "none") ? reserve - 1 : WordMax, 1);
+      for (int slot = first_absorber; slot < first_absorber + 4; slot++) begin
+        int profile = (slot % env.cfg.num_onu) % env.cfg.num_profile;
+        int own_extras = overhead[profile] + olv_pkg::DbruWords;
+        reserve_tcont(slot, SourceReport, 0,
+                      (population == "none") ? reserve - 1 - own_extras : WordMax, 1);
+      end
       if (population == "probe") env.param_set(ParamPollInterval, 2);
       if (population == "none") fill_bound = 0;
     end
@@ -192,10 +220,10 @@ task automatic test_surplus_reserve();
   env.run_frames(ReserveWarmMaps);
   reserve_run(label, maps, lowest, lowest_frame, low_maps, measured, counts);
   $display(
-      "FIGURE %s%s: %0.3f%% lowest fill of the %0d overloaded maps among %0d (map of frame %0d), %0d maps below %0.1f%%, G = %0d, reserve %0d words; hold in %0d passes, ended by an absorber's grant in %0d, kept the whole pass in %0d, %0d visits passed by for the reserve in %0d passes",
+      "FIGURE %s%s: %0.3f%% lowest fill of the %0d overloaded maps among %0d (map of frame %0d), %0d maps below %0.1f%%, G = %0d, reserve %0d words; hold in %0d passes, ended by an absorber's grant in %0d, kept the whole pass in %0d, reached the last fresh round in %0d, %0d visits passed by for the reserve in %0d passes",
       label, (population == "late") ? $sformatf(" variant %0d", variant) : "", lowest, measured,
       maps, lowest_frame, low_maps, TargetFillPercent, min_grant, reserve, counts.held,
-      counts.ended, counts.whole_pass, counts.passed, counts.passes_passing);
+      counts.ended, counts.whole_pass, counts.held_last, counts.passed, counts.passes_passing);
   if (fill_bound) begin
     env.check(lowest >= TargetFillPercent, $sformatf(
               "%s: fill %0.3f%% in the map of frame %0d, target %0.1f%%",
@@ -212,9 +240,13 @@ task automatic test_surplus_reserve();
     "late": env.check(counts.held > 0, $sformatf("%s: no pass held the reserve", label));
     "probe":
     env.check(counts.passed > 0, $sformatf("%s: no slot was passed by for the reserve", label));
-    "held":
-    env.check(counts.whole_pass > 0 && counts.passed > 0, $sformatf(
-              "%s: no pass kept the hold to its end while passing slots by", label));
+    "held": begin
+      env.check(counts.held_last > 0 && counts.passed > 0, $sformatf(
+                "%s: no hold reached the last fresh round while passing slots by", label));
+      env.check(counts.held_last_kept == 0, $sformatf(
+                "%s: %0d passes kept the hold through the last fresh round, whose quantum of G lets the absorber in",
+                label, counts.held_last_kept));
+    end
     "none", "shared":
     env.check(counts.held == 0, $sformatf(
               "%s: %0d passes held the reserve with no absorber left closed", label, counts.held));

@@ -342,14 +342,17 @@ task automatic test_surplus_record();
 endtask
 
 // Weights 1 to 16, with ONUs 0 to 63 carrying T-CONTs of weight 1 to 4 only: at about 3.2 words
-// per unit of weight a pass often leaves every T-CONT of such an ONU below the minimum grant.
-// No room may be set aside for those bursts, so every map from the second fills at least 99%.
+// per unit of weight such a T-CONT takes a record of G only every few maps and is held in the
+// others. No room may be set aside for the held ones, so every map from the second fills at least
+// 99%.
 task automatic test_surplus_bursts();
   int weights[int];
   int maxima[int];
   int small_onus = env.cfg.num_onu / 4;
   int closed_maps = 0;
   int most_closed = 0;
+  int held_maps = 0;
+  int most_held = 0;
   int measured = 0;
   int no_room = 0;
   real first_fill;
@@ -369,7 +372,9 @@ task automatic test_surplus_bursts();
 
   for (int index = 0; index < 32; index++) begin
     bit open[int];
+    int data[int];
     int closed = 0;
+    int held = 0;
     real fill;
     env.wait_map_done();
     if (env.open_map.done_cycle < 0 || env.open_map.status != 1) begin
@@ -384,6 +389,14 @@ task automatic test_surplus_bursts();
     for (int onu = 0; onu < small_onus; onu++) if (!open.exists(onu)) closed++;
     if (closed > 0) closed_maps++;
     if (closed > most_closed) most_closed = closed;
+
+    // Low-weight T-CONTs with no data words, a poll's DBRu aside
+    target_data_of(env.open_map, data);
+    foreach (weights[alloc_id])
+    if (alloc_id % env.cfg.num_onu < small_onus && (!data.exists(alloc_id) || data[alloc_id] == 0))
+      held++;
+    if (held > 0) held_maps++;
+    if (held > most_held) most_held = held;
     if (!target_has_room(env.open_map)) begin
       no_room++;
     end else begin
@@ -394,11 +407,12 @@ task automatic test_surplus_bursts();
     env.run_frames(1);
   end
   $display(
-      "FIGURE surplus_bursts: %0.3f%% lowest fill of %0d maps from the second (first map %0.3f%%, %s); %0d maps left some of the %0d low-weight ONUs without a burst, at most %0d",
-      lowest, measured, first_fill, target_no_room_text(no_room), closed_maps, small_onus,
-      most_closed);
+      "FIGURE surplus_bursts: %0.3f%% lowest fill of %0d maps from the second (first map %0.3f%%, %s); %0d maps left some of the %0d low-weight T-CONTs without data, at most %0d; %0d maps left some of the %0d low-weight ONUs without a burst, at most %0d",
+      lowest, measured, first_fill, target_no_room_text(no_room), held_maps,
+      small_onus * env.cfg.num_tcont / env.cfg.num_onu,
+      most_held, closed_maps, small_onus, most_closed);
   env.check(measured > 0, "surplus_bursts: no map with room for data was measured");
-  env.check(closed_maps > 0, "surplus_bursts: every low-weight ONU opened its burst in every map");
+  env.check(held_maps > 0, "surplus_bursts: every low-weight T-CONT had data words in every map");
   env.check(
       lowest >= TargetFillPercent, $sformatf(
       "surplus_bursts: fill %0.3f%% from the second map, target %0.1f%%", lowest, TargetFillPercent
