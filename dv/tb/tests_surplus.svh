@@ -952,6 +952,131 @@ task automatic test_fairness_rates_mixed();
                          worst_below_grant, lowest_fill);
 endtask
 
+// One slot in eight holds a T-CONT of weight 5 and maximum 17 words, whose share is that maximum
+// because the fair level lies a little above 3.4 words per unit of weight. The other T-CONTs have
+// weights of 1 to 16, 40% of them a maximum of 4 to 40 words, one in seven an assured rate below
+// 10 words and one in thirteen a fixed rate below 4 words. The weights of the uncapped ones are
+// nudged until the level of a map of the nominal room is 3.45 to 3.6 words. Overheads of 20 to 60
+// words and strobes 300 to 1,500 cycles after map_done make the quanta vary from map to map.
+task automatic test_fairness_at_maximum();
+  int weights[int];
+  int maxima[int];
+  int fixed[int];
+  int assured[int];
+  int overhead[4];
+  int alloc_ids[$];
+  int background[$];
+  int count = env.cfg.num_tcont;
+  int capped_count = 0;
+  longint room = 256 * longint'(env.cfg.frame_words - count * olv_pkg::DbruWords);
+  int level = $urandom_range(3 * 256 + 154, 3 * 256 + 115);
+  longint target;
+  longint total = 0;
+  int worst_alloc_id = -1;
+  int below_maximum = 0;
+  real worst = 0.0;
+  real worst_at_grant;
+  real worst_below_grant;
+  real lowest_fill;
+  env.cfg.watchdog_cycles = (64 + 24) * longint'(env.cfg.frame_words);
+  env.start();
+  for (int profile = 0; profile < env.cfg.num_profile; profile++) begin
+    overhead[profile] = $urandom_range(60, 20);
+    env.profile_set(profile, overhead[profile]);
+  end
+  for (int onu = 0; onu < env.cfg.num_onu; onu++) begin
+    int profile = $urandom_range(env.cfg.num_profile - 1, 0);
+    env.onu_set(onu, profile, 1);
+    room -= 256 * overhead[profile];
+  end
+
+  // Population, and the nominal room (in 1/256 of a word) left to the uncapped T-CONTs
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    fixed[alloc_id] = 0;
+    assured[alloc_id] = 0;
+    if (alloc_id % 8 == 3) begin
+      weights[alloc_id] = 5;
+      maxima[alloc_id]  = 17;
+      room -= 256 * 17;
+      capped_count++;
+      continue;
+    end
+    weights[alloc_id] = $urandom_range(16, 1);
+    maxima[alloc_id]  = ($urandom_range(99, 0) < 40) ? $urandom_range(40, 4) : WordMax;
+    if ($urandom_range(6, 0) == 0) assured[alloc_id] = $urandom_range(10 * 256 - 1, 1);
+    if ($urandom_range(12, 0) == 0) fixed[alloc_id] = $urandom_range(4 * 256 - 1, 1);
+    if (maxima[alloc_id] < WordMax) begin
+      longint share = longint'(weights[alloc_id]) * level + fixed[alloc_id] + assured[alloc_id];
+      room -= (share < 256 * maxima[alloc_id]) ? share : 256 * maxima[alloc_id];
+    end else begin
+      room -= fixed[alloc_id] + assured[alloc_id];
+      total += weights[alloc_id];
+      background.push_back(alloc_id);
+    end
+  end
+
+  // Weight sum of the uncapped T-CONTs for the chosen level
+  target = room / level;
+  if (target < background.size()) target = background.size();
+  if (target > 16 * background.size()) target = 16 * background.size();
+  while (total != target) begin
+    int alloc_id = background[$urandom_range(background.size() - 1, 0)];
+    if (total > target && weights[alloc_id] > 1) begin
+      weights[alloc_id]--;
+      total--;
+    end else if (total < target && weights[alloc_id] < 16) begin
+      weights[alloc_id]++;
+      total++;
+    end
+  end
+
+  for (int alloc_id = 0; alloc_id < count; alloc_id++) begin
+    env.tcont_set(alloc_id, alloc_id % env.cfg.num_onu, SourceReport, fixed[alloc_id],
+                  assured[alloc_id], maxima[alloc_id], weights[alloc_id]);
+    env.traffic(alloc_id, TrafficBacklog, 0);
+    alloc_ids.push_back(alloc_id);
+  end
+  surplus_mute(alloc_ids);
+  env.commit();
+  $display(
+      "fairness_at_maximum: %0d T-CONTs of weight 5 and maximum 17, uncapped weight sum %0d, nominal level %0.3f words, overheads %0d, %0d, %0d and %0d",
+      capped_count, total, level / 256.0, overhead[0], overhead[1], overhead[2], overhead[3]);
+
+  // Backlog reports in the frame after the commit, then the first map with demand
+  surplus_short_frame(300, 1500);
+  foreach (alloc_ids[index])
+    env.inject_status(alloc_ids[index], env.current_frame(), 1, TargetBacklogBufocc, 0, 0,
+                      1 + index);
+  surplus_short_frame(300, 1500);
+  surplus_short_frame(300, 1500);
+
+  surplus_fairness_short("fairness_at_maximum", 64, weights, maxima, 300, 1500, worst_at_grant,
+                         worst_below_grant, lowest_fill);
+
+  // The capped T-CONTs alone
+  for (int alloc_id = 3; alloc_id < count; alloc_id += 8) begin
+    if (target_fair_share[alloc_id] < 64 * 17 - 0.5) below_maximum++;
+    if (worst_alloc_id < 0 || target_fair_quanta[alloc_id] > worst) begin
+      worst = target_fair_quanta[alloc_id];
+      worst_alloc_id = alloc_id;
+    end
+  end
+  $display(
+      "FIGURE fairness_at_maximum, weight 5 and maximum 17: %0.2f quanta from the share at worst (Alloc-ID %0d, %0d surplus words in 64 maps against a share of %0.1f)",
+      worst, worst_alloc_id, target_fair_measured[worst_alloc_id],
+      target_fair_share[worst_alloc_id]);
+  env.check(below_maximum == 0, $sformatf(
+            "fairness_at_maximum: %0d of the %0d T-CONTs of maximum 17 have a share below it, so the level was not above 3.4 words in every map",
+            below_maximum,
+            capped_count
+            ));
+  env.check(worst <= TargetFairnessQuanta, $sformatf(
+            "fairness_at_maximum: Alloc-ID %0d (weight 5, maximum 17) is %0.2f quanta from its share",
+            worst_alloc_id,
+            worst
+            ));
+endtask
+
 // Weight 1 everywhere, Alloc-IDs s + 1,024 k, one in five with a fixed rate below 4 words or an
 // assured rate below 10 words, and short frames: every map from the second fills at least 99%
 task automatic test_overload_steady();
@@ -1399,6 +1524,7 @@ task automatic run_surplus_test(string name, output bit matched);
     "surplus_unfit_large": test_surplus_unfit_large();
     "fairness_near_grant": test_fairness_near_grant();
     "fairness_rates_mixed": test_fairness_rates_mixed();
+    "fairness_at_maximum": test_fairness_at_maximum();
     "overload_steady": test_overload_steady();
     "surplus_example": test_surplus_example();
     "surplus_held_level": test_surplus_held_level();
