@@ -2,7 +2,8 @@
 
 package sp_ref;
 
-  // Quanta, levels, deficits and allowances are in 1/256 of a word
+  // Quanta, levels, deficits and allowances are in 1/256 of a word. Deficits and allowances are
+  // signed, and a negative one is a debt.
   localparam longint unsigned UnitMax = (64'd1 << 24) - 1;
   localparam longint unsigned WordMax = (64'd1 << 16) - 1;
 
@@ -15,8 +16,8 @@ package sp_ref;
     int unsigned words;
     bit          allocated;
     int unsigned poll_age;
-    int unsigned deficit;
-    int unsigned deficit_start;
+    int          deficit;
+    int          deficit_start;
   } slot_t;
 
   // Which case of k(r) set the deficit of a slot at its maximum with demand left
@@ -36,8 +37,9 @@ package sp_ref;
     bit          held;
     bit          alloc;
     int unsigned data;
-    int unsigned allowance;
-    int unsigned deficit;
+    int          allowance;
+    int          deficit;
+    bit          raised;
     bit          joins;
     bit          cut;
     bit          unfit;
@@ -46,6 +48,10 @@ package sp_ref;
 
   function automatic longint unsigned saturate(input longint unsigned value);
     return (value > UnitMax) ? UnitMax : value;
+  endfunction
+
+  function automatic longint signed saturate_signed(input longint signed value);
+    return (value > longint'(UnitMax)) ? longint'(UnitMax) : value;
   endfunction
 
   function automatic longint unsigned least(input longint unsigned first,
@@ -66,16 +72,16 @@ package sp_ref;
     return slot.eligible && slot.weight > 0 && demand_left(slot) > 0 && maximum_left(slot) > 0;
   endfunction
 
-  // Allowance of a slot at a quantum or level, saturating
-  function automatic longint unsigned allowance_at(
-      input int unsigned deficit, input int unsigned weight, input longint unsigned quantum);
-    return saturate(longint'(deficit) + longint'(weight) * quantum);
+  // Allowance of a slot at a quantum or level, saturating above
+  function automatic longint signed allowance_at(input int deficit, input int unsigned weight,
+                                                 input longint unsigned quantum);
+    return saturate_signed(longint'(deficit) + longint'(weight) * longint'(quantum));
   endfunction
 
-  // c(A) = min(floor(A / 256), D - x, M - x)
-  function automatic longint unsigned candidate(input slot_t slot,
-                                                input longint unsigned allowance);
-    return least(allowance / 256, least(demand_left(slot), maximum_left(slot)));
+  // c(A) = min(floor(A / 256), D - x, M - x), or 0 for a debt
+  function automatic longint unsigned candidate(input slot_t slot, input longint signed allowance);
+    if (allowance < 0) return 0;
+    return least(longint'(allowance) / 256, least(demand_left(slot), maximum_left(slot)));
   endfunction
 
   // The minimum grant is tested on the record x + c, unless c takes the rest of D or M
@@ -89,23 +95,48 @@ package sp_ref;
     );
   endfunction
 
+  // Smallest record that passes the minimum-grant test: m = min(G - x, D - x, M - x), or 1 once
+  // x has reached G
+  function automatic longint unsigned smallest_record(input slot_t slot,
+                                                      input int unsigned min_grant);
+    if (slot.words >= min_grant) return 1;
+    return least(min_grant - slot.words, least(demand_left(slot), maximum_left(slot)));
+  endfunction
+
+  // The candidate after the raise: one that fails the test is raised to m once 2 A >= 256 m
+  function automatic longint unsigned raised_candidate(input slot_t slot,
+                                                       input longint signed allowance,
+                                                       input int unsigned min_grant);
+    longint unsigned words = candidate(slot, allowance);
+    longint unsigned record;
+    if (passes(slot, words, min_grant)) return words;
+    record = smallest_record(slot, min_grant);
+    if (record > 0 && 2 * allowance >= 256 * longint'(record)) return record;
+    return words;
+  endfunction
+
+  // d_s as k(r) takes it: 0 when it is a debt
+  function automatic longint signed start_owed(input slot_t slot);
+    return (slot.deficit_start < 0) ? 0 : longint'(slot.deficit_start);
+  endfunction
+
   // k(r): what a slot at its maximum with demand left keeps of a rest r. Past d_s, the excess of
   // the pass is kept when it is above d_s and at most half the maximum, and d_s otherwise.
-  function automatic kept_e kept_case(input slot_t slot, input longint unsigned rest);
-    longint unsigned excess;
-    if (rest <= slot.deficit_start) return KeptRest;
-    excess = rest - slot.deficit_start;
-    if (excess <= slot.deficit_start) return KeptStartSmallExcess;
+  function automatic kept_e kept_case(input slot_t slot, input longint signed rest);
+    longint signed start = start_owed(slot);
+    longint signed excess;
+    if (rest <= start) return KeptRest;
+    excess = rest - start;
+    if (excess <= start) return KeptStartSmallExcess;
     if (2 * excess > 256 * longint'(slot.maximum)) return KeptStartLargeExcess;
     return KeptExcess;
   endfunction
 
-  function automatic longint unsigned kept_at_maximum(input slot_t slot,
-                                                      input longint unsigned rest);
+  function automatic longint signed kept_at_maximum(input slot_t slot, input longint signed rest);
     kept_e kept = kept_case(slot, rest);
     if (kept == KeptRest) return rest;
-    if (kept == KeptExcess) return rest - slot.deficit_start;
-    return slot.deficit_start;
+    if (kept == KeptExcess) return rest - start_owed(slot);
+    return start_owed(slot);
   endfunction
 
   // One visited slot of a surplus round. The room is R before the visit and the extras are the
@@ -116,10 +147,10 @@ package sp_ref;
                                    input bit first_round, input bit open_turn,
                                    input longint unsigned room, input longint unsigned extras);
     visit_t result;
-    longint unsigned allowance;
+    longint signed allowance;
     longint unsigned words;
     longint unsigned grant;
-    longint unsigned rest;
+    longint signed rest;
     bit whole;
 
     result = '{kept: KeptNone, default: 0};
@@ -138,8 +169,7 @@ package sp_ref;
       return result;
     end
 
-    allowance = open_turn ? longint'(slot.deficit) :
-        allowance_at(slot.deficit, slot.weight, quantum);
+    allowance = open_turn ? longint'(slot.deficit) : allowance_at(slot.deficit, slot.weight, quantum);
 
     // A slot stopped at its maximum with demand left keeps k(A). Any other stopped slot keeps
     // what it is owed, unless its weight is 0.
@@ -154,7 +184,8 @@ package sp_ref;
 
     result.open = 1;
     result.allowance = int'(allowance);
-    words = candidate(slot, allowance);
+    words = raised_candidate(slot, allowance, min_grant);
+    result.raised = words != candidate(slot, allowance);
 
     if (!passes(slot, words, min_grant)) begin
       result.held = 1;
@@ -180,14 +211,16 @@ package sp_ref;
     result.data = int'(grant);
 
     // A whole grant of the maximum with demand left keeps k of the rest. One of the demand clears
-    // the deficit once the record meets G, and below G keeps up to one more such grant.
-    rest = allowance - 256 * grant;
+    // the deficit once the record meets G, though a debt stays, and below G keeps up to one more
+    // such grant.
+    rest = allowance - 256 * longint'(grant);
     if (grant == maximum_left(slot) && demand_left(slot) > grant) begin
       result.kept = kept_case(slot, rest);
       rest = kept_at_maximum(slot, rest);
     end else if (grant == demand_left(slot)) begin
       whole = longint'(slot.words) + grant >= min_grant;
-      rest  = whole ? 0 : least(rest, 256 * grant);
+      if (whole) rest = (rest < 0) ? rest : 0;
+      else if (rest > 256 * longint'(grant)) rest = 256 * longint'(grant);
     end
     result.deficit = int'(rest);
     result.joins   = demand_left(slot) > grant && maximum_left(slot) > grant;
@@ -195,17 +228,21 @@ package sp_ref;
   endfunction
 
   // What a slot whose candidate at level L passes the minimum-grant test adds to F: its allowance
-  // at L with its fraction, up to its remaining words
+  // at L with its fraction, or its record when the candidate was raised, up to its remaining
+  // words
   function automatic longint unsigned level_share(input slot_t slot,
-                                                  input longint unsigned level_allowance);
-    return least(level_allowance, 256 * least(demand_left(slot), maximum_left(slot)));
+                                                  input longint signed level_allowance,
+                                                  input longint unsigned level_words);
+    longint signed share = level_allowance;
+    if (share < 256 * longint'(level_words)) share = 256 * longint'(level_words);
+    return least(longint'(share), 256 * least(demand_left(slot), maximum_left(slot)));
   endfunction
 
   // Quantum of the first fresh round, from the carried level L and the sums of the assured sweep.
   // F is in 1/256 of a word.
   function automatic longint unsigned first_quantum(
       input longint unsigned level, input longint unsigned room, input longint unsigned extras,
-      input longint unsigned weight_sum, input longint unsigned deficit_sum,
+      input longint unsigned weight_sum, input longint signed deficit_sum,
       input longint unsigned level_words, input longint unsigned level_weight,
       input longint unsigned level_extras);
     longint unsigned need;
@@ -220,7 +257,7 @@ package sp_ref;
     end
     if (level > 0 && need <= 256 * room) return level;
     if (weight_sum == 0) return 0;
-    spare = 256 * (longint'(room) - longint'(extras)) - longint'(deficit_sum);
+    spare = 256 * (longint'(room) - longint'(extras)) - deficit_sum;
     return (spare <= 0) ? 0 : saturate(unsigned'(spare) / weight_sum);
   endfunction
 
@@ -243,9 +280,10 @@ package sp_ref;
   endfunction
 
   // A slot open after its visit has extras set aside for the next round when its candidate on its
-  // deficit alone passes the minimum-grant test
+  // deficit alone, after the raise, passes the minimum-grant test
   function automatic bit owes_next_round(input slot_t slot, input int unsigned min_grant);
-    return open_for_surplus(slot) && passes(slot, candidate(slot, slot.deficit), min_grant);
+    return open_for_surplus(slot) &&
+        passes(slot, raised_candidate(slot, slot.deficit, min_grant), min_grant);
   endfunction
 
   // Quantum of every fresh round after the first, with a word for each slot counted in W
@@ -254,6 +292,12 @@ package sp_ref;
       input longint unsigned count);
     if (weight_sum == 0 || extras >= room + count) return 0;
     return saturate(256 * (room + count - extras) / weight_sum);
+  endfunction
+
+  // The last fresh round that a pass can run has a quantum of at least 256 G
+  function automatic longint unsigned last_round_quantum(input longint unsigned quantum,
+                                                         input int unsigned min_grant);
+    return (quantum < 256 * longint'(min_grant)) ? saturate(256 * longint'(min_grant)) : quantum;
   endfunction
 
   // Max-min fair split of a total among slots with weights and caps (water filling): every slot

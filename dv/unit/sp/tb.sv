@@ -55,7 +55,7 @@ module tb;
     longint unsigned room;
     longint unsigned extras;
     longint unsigned weight;
-    longint unsigned deficit_sum;
+    longint signed   deficit_sum;
     longint unsigned level_words;
     longint unsigned level_weight;
     longint unsigned level_extras;
@@ -368,8 +368,8 @@ module tb;
   int unsigned     tc_weight       [NumTcont];
   int unsigned     tc_max          [NumTcont];
   int unsigned     tc_demand       [NumTcont];
-  int unsigned     tc_deficit      [NumTcont];
-  int unsigned     tc_deficit_start[NumTcont];
+  int              tc_deficit      [NumTcont];
+  int              tc_deficit_start[NumTcont];
   int unsigned     tc_poll_age     [NumTcont];
   int unsigned     tc_words        [NumTcont];
   bit              tc_allocated    [NumTcont];
@@ -531,7 +531,7 @@ module tb;
     longint unsigned finish_level;
     longint unsigned at_level;
     longint unsigned words_at_level;
-    longint unsigned level_allowance;
+    longint signed level_allowance;
     slot_t view;
 
     for (int unsigned onu = 0; onu < NumOnu; onu++) begin
@@ -607,9 +607,9 @@ module tb;
       at_level = (m_unfinished && slot >= m_pointer && !(slot == m_pointer && m_turn_open)) ?
           finish_level : m_level;
       level_allowance = allowance_at(view.deficit, view.weight, at_level);
-      words_at_level = candidate(view, level_allowance);
+      words_at_level = raised_candidate(view, level_allowance, min_grant);
       if (passes(view, words_at_level, min_grant)) begin
-        frame_sums.level_words += level_share(view, level_allowance);
+        frame_sums.level_words += level_share(view, level_allowance, words_at_level);
         frame_sums.level_extras =
             add_word(frame_sums.level_extras, owed_extras(slot, tc_open_seen[slot], onu_counted_l));
       end
@@ -845,10 +845,11 @@ module tb;
     ))
       0: sums.deficit_sum = 0;
       1: sums.deficit_sum = DeficitSumTop - $urandom_range(3);
-      2: sums.deficit_sum = 256 * sums.room + $urandom_range(300) - 150;
+      2: sums.deficit_sum = 256 * longint'(sums.room) + longint'($urandom_range(300)) - 150;
+      3: sums.deficit_sum = -longint'(sums.weight) * longint'($urandom_range(128));
       default: sums.deficit_sum = sums.weight * $urandom_range(255);
     endcase
-    if (sums.deficit_sum > DeficitSumTop) sums.deficit_sum = $urandom_range(1000);
+    if (sums.deficit_sum > longint'(DeficitSumTop)) sums.deficit_sum = $urandom_range(1000);
     case ($urandom_range(
         5
     ))
@@ -954,6 +955,9 @@ module tb;
           expect_quantum = later_quantum(
               outcome.room, outcome.extras, outcome.weight, outcome.count
           );
+        if (!finish_round && fresh_rounds == MaxRounds - 1) begin
+          expect_quantum = last_round_quantum(expect_quantum, min_grant);
+        end
         launch_quantum = expect_quantum;
         if (expect_quantum > largest_quantum) largest_quantum = expect_quantum;
         if (finish_round) finishing_rounds++;
@@ -1107,7 +1111,7 @@ module tb;
 
   function automatic sums_t assured(
       input longint unsigned room_words, input longint unsigned extras,
-      input longint unsigned weight, input longint unsigned deficits, input longint unsigned words,
+      input longint unsigned weight, input longint signed deficits, input longint unsigned words,
       input longint unsigned short_weight, input longint unsigned level_extras_words);
     sums_t sums;
     sums.shortfall = 0;
@@ -1246,6 +1250,13 @@ module tb;
     directed("later rounds", assured(2000, 0, 7, 0, 0, 0, 0), plan, 256 * 2000 / 7,
              256 * 2000 / 7 + 256 * 990 / 3 + 0 + 256 * 1000);
     set_level(0);
+    plan.push_back(ended(1000, 10, 3, 0, 0));
+    plan.push_back(ended(1000, 1000, 3, 0, 0));
+    plan.push_back(ended(100, 0, 50, 0, 0));
+    plan.push_back(ended(0, 0, 0, 0, 0));
+    directed("last round at G", assured(2000, 0, 7, 0, 0, 0, 0), plan, 256 * 2000 / 7,
+             256 * 2000 / 7 + 256 * 990 / 3 + 0 + 256 * MinGrantDefault);
+    set_level(0);
     plan.push_back(ended(WordTop, 0, 1, 0, 0));
     plan.push_back(ended(WordTop, 0, 1, 0, 0));
     plan.push_back(ended(0, 0, 0, 0, 0));
@@ -1347,7 +1358,6 @@ module tb;
     real deviation;
     real one_quantum;
     real allowed;
-    real held_bound;
     real fill;
     int unsigned cut_excused;
     int unsigned worst_slot;
@@ -1425,15 +1435,7 @@ module tb;
         if (deviation < 0.0) deviation = -deviation;
         one_quantum = real'(tc_weight[slot]) * real'(largest_quantum) / 256.0;
         if (one_quantum < real'(min_grant)) one_quantum = real'(min_grant);
-
-        // A share below G a frame is taken in records of G or more every few frames, so at the
-        // ends of the run it may be off by G plus one weighted round quantum, less a word
         allowed = one_quantum;
-        if (share < real'(min_grant) * real'(FairFrames)) begin
-          held_bound = real'(min_grant) + real'(tc_weight[slot]) * real'(largest_quantum) / 256.0
-              - 1.0;
-          if (held_bound > allowed) allowed = held_bound;
-        end
         if (deviation / allowed > worst_quanta) begin
           worst_quanta = deviation / allowed;
           worst_words  = deviation;

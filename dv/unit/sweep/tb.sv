@@ -9,7 +9,7 @@ module tb;
   localparam int unsigned NumOnu = 8;
   localparam int unsigned FrameWords = 700;
   localparam int unsigned OnuIndexW = $clog2(NumOnu);
-  localparam int unsigned MaxDeficit = (1 << DeficitW) - 1;
+  localparam int unsigned MaxDeficit = int'(sp_ref::UnitMax);
   localparam int unsigned MaxWord = (1 << WordW) - 1;
 
   // Cycles a sweep may take beyond two per slot when nothing else uses the SRAMs
@@ -341,8 +341,9 @@ module tb;
     state.fixed_frac = FracW'(pick(0, 255));
     state.assured_frac = FracW'(pick(0, 255));
     state.deficit = chance(60) ? '0 :
-        chance(10) ? DeficitW'(pick(MaxDeficit - 500, MaxDeficit)) : DeficitW'(pick(0, 2000));
-    state.deficit_start = DeficitW'(pick(0, 2000));
+        chance(10) ? DeficitW'(pick(MaxDeficit - 500, MaxDeficit)) :
+        chance(20) ? DeficitW'(-pick(1, 128 * 40)) : DeficitW'(pick(0, 2000));
+    state.deficit_start = chance(10) ? DeficitW'(-pick(1, 128 * 40)) : DeficitW'(pick(0, 2000));
     state.hist0 = WordW'(pick(0, 300));
     state.hist1 = WordW'(pick(0, 300));
     state.hist2 = WordW'(pick(0, 300));
@@ -589,8 +590,8 @@ module tb;
     view.words = entry.state.grant;
     view.allocated = entry.state.alloc;
     view.poll_age = entry.state.poll_age;
-    view.deficit = entry.state.deficit;
-    view.deficit_start = entry.state.deficit_start;
+    view.deficit = int'($signed(entry.state.deficit));
+    view.deficit_start = int'($signed(entry.state.deficit_start));
     return view;
   endfunction
 
@@ -739,7 +740,19 @@ module tb;
     return int'(sched.min_grant) + largest + PloamWords + 1;
   endfunction
 
-  function automatic bit absorber(input slot_t view);
+  // An absorber can take a room of the reserve whole, its next allocation's extras included
+  function automatic bit absorber(input int slot);
+    slot_t view = view_of(slot);
+    longint extras = longint'(extras_of(slot));
+    return sp_ref::open_for_surplus(view) &&
+        longint'(sp_ref::demand_left(view)) + extras >= reserve_words() &&
+        longint'(sp_ref::maximum_left(view)) + extras >= reserve_words();
+  endfunction
+
+  // Whether a slot is an absorber once granted the given words, its burst then open
+  function automatic bit absorber_after(input int slot, input int words);
+    slot_t view = view_of(slot);
+    view.words += words;
     return sp_ref::open_for_surplus(view) && sp_ref::demand_left(view) >= reserve_words() &&
         sp_ref::maximum_left(view) >= reserve_words();
   endfunction
@@ -835,7 +848,7 @@ module tb;
         end
       end
       if (sp_ref::open_for_surplus(view_of(slot))) model_level_sums(slot);
-      if (absorber(view_of(slot))) begin
+      if (absorber(slot)) begin
         if (m_open[onu_of(slot)]) m_absorber_open = 1'b1;
         else m_absorber_closed = 1'b1;
       end
@@ -848,7 +861,7 @@ module tb;
     slot_t           view;
     longint unsigned at_level;
     longint unsigned words;
-    longint unsigned allowance;
+    longint signed   allowance;
     bit              finish_side;
     view = view_of(slot);
     m_weight += int'(view.weight);
@@ -860,10 +873,10 @@ module tb;
     if (m_unfinished && slot == m_resume && m_turn_open) reach.level_open_turns++;
     at_level = finish_side ? model_level_finish() : m_level;
     allowance = sp_ref::allowance_at(view.deficit, view.weight, at_level);
-    words = sp_ref::candidate(view, allowance);
+    words = sp_ref::raised_candidate(view, allowance, int'(sched.min_grant));
     if (sp_ref::passes(view, words, int'(sched.min_grant))) begin
       reach.level_passing++;
-      m_level_words += longint'(sp_ref::level_share(view, allowance));
+      m_level_words += longint'(sp_ref::level_share(view, allowance, words));
       level_join_extras(slot);
     end
     if (words < sp_ref::demand_left(view) && words < sp_ref::maximum_left(view)) begin
@@ -924,25 +937,32 @@ module tb;
                 slot)
         );
 
-        // While an absorber's burst is closed and none is open, a new burst for any other slot
-        // must leave the reserve, or the slot is passed by
-        if (result.alloc && m_absorber_closed && !m_absorber_open && !m_open[onu_of(
+        // While an absorber's burst is closed and none is open, a grant that would leave less
+        // than the reserve is cut down to leave it, and a probe is not made, unless the slot is
+        // an absorber with its burst open after the grant. A grant cut down below the minimum
+        // grant test passes the slot by.
+        if (result.alloc && m_absorber_closed && !m_absorber_open &&
+            m_room >= reserve_words() && (result.cut || m_room - extras_of(
                 slot
-            )] && !absorber(
-                view
-            ) && m_room >= reserve_words() && (result.cut || m_room - extras_of(
-                slot
-            ) - int'(result.data) < reserve_words())) begin
+            ) - int'(result.data) < reserve_words()) && !absorber_after(
+                slot, int'(result.data)
+            )) begin
+          int reduced = m_room - extras_of(slot) - reserve_words();
           reach.reserve_passes++;
-          result.alloc = 1'b0;
-          result.cut   = 1'b0;
-          result.data  = 0;
-          if (!result.probe) begin
-            result.unfit   = 1'b1;
-            result.deficit = result.allowance;
+          result.cut  = 1'b0;
+          result.kept = sp_ref::KeptNone;
+          if (!result.probe && reduced > 0 && sp_ref::passes(view, reduced, min_grant)) begin
+            result.data    = reduced;
+            result.deficit = result.allowance - 256 * reduced;
+          end else begin
+            result.alloc = 1'b0;
+            result.data  = 0;
+            if (!result.probe) begin
+              result.unfit   = 1'b1;
+              result.deficit = result.allowance;
+            end
           end
         end
-        if (result.alloc && absorber(view)) m_absorber_open = 1'b1;
         if (result.probe && result.alloc) reach.probes++;
         if (result.held) reach.held++;
         case (result.kept)
@@ -965,6 +985,7 @@ module tb;
         end
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
+        if (result.alloc && absorber(slot)) m_absorber_open = 1'b1;
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
         drained = result.alloc && !result.cut && m_room == 0;
         if (result.probe && result.alloc && m_room == 0) reach.probe_drains++;
@@ -1151,7 +1172,7 @@ module tb;
     want_weight = assured ? m_level_weight : 0;
     want_extras = assured ? m_level_extras : 0;
     checks++;
-    if (longint'(deficit_sum) != want_deficits || longint'(level_words) != want_words ||
+    if (longint'($signed(deficit_sum)) != want_deficits || longint'(level_words) != want_words ||
         longint'(level_weight) != want_weight || int'(level_extras) != want_extras) begin
       errors++;
       $error("%s: S %0d F %0d W_L %0d E_L %0d, expected %0d %0d %0d %0d", what, deficit_sum,
@@ -1386,6 +1407,9 @@ module tb;
       if (finish_round) round_quantum = m_saved_quantum;
       else if (probe_round) round_quantum = sized_first;
       else round_quantum = sp_ref::later_quantum(m_room, m_extras, m_weight, m_count);
+      if (!finish_round && fresh_rounds == Config.max_rounds) begin
+        round_quantum = sp_ref::last_round_quantum(round_quantum, int'(sched.min_grant));
+      end
       if (!finish_round && !craft_steady && chance(15)) round_quantum = odd_quantum();
       if (probe_round && craft_record) round_quantum = sp_ref::UnitMax;
       if (probe_round) begin
