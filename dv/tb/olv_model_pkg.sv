@@ -1310,13 +1310,20 @@ package olv_model_pkg;
       else closed = 1;
     endfunction
 
+    // A slot whose remaining demand and maximum, each with its extras, reach the room left
+    function bit takes_whole_room(int slot);
+      int granted = slot_state[slot].grant;
+      int extras = extras_of(slot);
+      return slot_state[slot].demand - granted + extras >= room &&
+          live_tcont[slot].max_words - granted + extras >= room;
+    endfunction
+
     // While the pass holds the reserve and R can cover it, a grant or probe must leave the reserve
-    // unless it goes to an absorber. The absorber is judged before the grant, with its extras,
-    // because one that can take only the reserve less its extras must still be let in.
+    // unless it goes to a slot that can take the whole room
     function bit spends_reserve(int slot, int words, int extras);
       if (!reserve_hold || room < reserve_words) return 0;
       if (room - words - extras >= reserve_words) return 0;
-      return !absorber(slot);
+      return !takes_whole_room(slot);
     endfunction
 
     // Surplus rounds
@@ -1529,7 +1536,7 @@ package olv_model_pkg;
           end
 
           // The last fresh round lets every open slot take at least its smallest record
-          if (fresh_rounds == max_rounds)
+          if (fresh_rounds == max_rounds && fresh)
             quantum = max2(quantum, FractionScale * live_param.min_grant);
         end
         level = (round == 1) ? quantum : saturate_fraction(longint'(level) + quantum);
@@ -1607,6 +1614,7 @@ package olv_model_pkg;
         int extras = extras_of(slot);
         bit fits = (candidate + extras <= room);
         int words = fits ? candidate : room - extras;
+        bit whole_room = takes_whole_room(slot);
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
@@ -1643,7 +1651,7 @@ package olv_model_pkg;
         end
         allocate(slot, words, extras, 0);
         slot_state[slot].surplus += words;
-        if (reserve_hold && absorber(slot)) begin
+        if (reserve_hold && whole_room) begin
           reserve_hold = 0;
           latest_hold_ended = 1;
         end
