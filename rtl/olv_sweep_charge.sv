@@ -232,9 +232,9 @@ module olv_sweep_charge
   logic                            settled_absorber;
   logic          [    LeftW+1-1:0] reserve_down;
   logic          [    LeftW+1-1:0] reserve_left;
-  logic          [    LeftW+1-1:0] reserve_over;
+  logic          [      LeftW-1:0] whole_need;
   logic          [      WordW-1:0] keep_need;
-  logic                            absorber_after;
+  logic                            whole_room;
 
   // Write-back stage
   post_stage_t                     post_d;
@@ -448,23 +448,20 @@ module olv_sweep_charge
     charge_d.fit = surplus_fit;
 
     // While an absorber's burst is still closed, a grant that leaves less than the reserve is cut
-    // down to leave exactly the reserve, unless the slot can then take the rest itself. The cut-down
+    // down to leave exactly the reserve, unless the slot can take the whole room. The cut-down
     // grant is worked out here, so that the room loop only selects the reserve as the room left.
     reserve_down = (LeftW + 1)'(room) - (LeftW + 1)'(charge_d.extras) - (LeftW + 1)'(reserve);
     reserve_left = reserve_down - (LeftW + 1)'(charge_want);
-    reserve_over = (LeftW + 1)'(surplus_q.rem_least) - (LeftW + 1)'(reserve);
-    absorber_after = !reserve_over[LeftW] && ((reserve_over[LeftW-1:0] >= LeftW'(surplus_fit.want)) ||
-        (reserve_over[LeftW-1:0] >= LeftW'(charge_d.room.avail)));
+    whole_need = LeftW'(surplus_q.rem_least) + LeftW'(charge_d.extras);
+    whole_room = whole_need >= LeftW'(room);
     keep_need = (surplus_q.need != '0) ? surplus_q.need : WordW'(1);
     charge_d.keep_reserve = (mode == SweepSurplus) && reserve_hold &&
-        (ReserveW'(room) >= reserve) && reserve_left[LeftW] && !absorber_after;
+        (ReserveW'(room) >= reserve) && reserve_left[LeftW] && !whole_room;
     charge_d.keep_ok = !reserve_down[LeftW] && (reserve_down[LeftW-1:0] >= LeftW'(keep_need));
     charge_d.keep_words = reserve_down[WordW-1:0];
 
-    // After a cut-down grant the slot absorbs when its remainder is at least the room after its
-    // extras, since the reserve is what stays
-    charge_d.absorber = charge_d.keep_reserve ? (surplus_q.rem_least >= charge_d.room.avail) :
-        absorber_after;
+    // A grant to a slot that can take the whole room ends the hold
+    charge_d.absorber = whole_room;
 
     // Heads still on their way to the SRAM, newest last
     charge_d.list = offer_q.list;
