@@ -3,9 +3,10 @@
 // Each entry holds the next frame a window covers and the words it still has to covered there and
 // after. At every strobe the entry whose frame starts moves on by one frame, or is freed when that
 // was its last one, and the prefix of the next map is taken as the largest part over the entries.
-// Both parts an entry can contribute are kept precomputed so the prefix is one compare and a
-// maximum away from the table. A newly accepted window waits one cycle in a register of its own,
-// laid over its entry, so the request check does not reach the table's write enables.
+// The part an entry contributes is worked out from its remaining words as the strobe samples the
+// table, and the maximum over the entries is taken a cycle later. A newly accepted window waits
+// one cycle in a register of its own, laid over its entry, so the request check does not reach
+// the table's write enables.
 
 module olv_pk_quiet
   import olv_pkg::*;
@@ -46,8 +47,6 @@ module olv_pk_quiet
     logic              valid;
     logic [FrameW-1:0] target;
     logic [WordW-1:0]  rest;
-    logic [WordW-1:0]  part;
-    logic [WordW-1:0]  part_next;
   } window_t;
 
   typedef struct packed {
@@ -74,11 +73,9 @@ module olv_pk_quiet
 
   function automatic window_t new_window(input logic [FrameW-1:0] now, input quiet_req_t req);
     window_t window;
-    window.valid = 1'b1;
+    window.valid  = 1'b1;
     window.target = now + FrameW'(req.offset);
-    window.rest = req.words;
-    window.part = first_part(RemW'(req.words));
-    window.part_next = second_part(RemW'(req.words));
+    window.rest   = req.words;
     return window;
   endfunction
 
@@ -199,16 +196,12 @@ module olv_pk_quiet
   // Next table
   always_comb begin
     for (int unsigned index = 0; index < Depth; index++) begin
-      logic [RemW-1:0] rest_after;
-      rest_after = RemW'(windows[index].rest) - FrameWords;
       table_d[index] = windows[index];
       if (frees[index]) begin
         table_d[index].valid = 1'b0;
       end else if (starts[index]) begin
         table_d[index].target = windows[index].target + FrameW'(1);
-        table_d[index].rest = WordW'(rest_after);
-        table_d[index].part = windows[index].part_next;
-        table_d[index].part_next = second_part(rest_after);
+        table_d[index].rest   = windows[index].rest - WordW'(FrameWords);
       end
     end
   end
@@ -233,9 +226,14 @@ module olv_pk_quiet
   assign map_frame = frame + FrameW'(1);
 
   for (genvar index = 0; index < Depth; index++) begin : g_cover
+    logic [WordW-1:0] part;
+    logic [WordW-1:0] part_next;
+
+    assign part = first_part(RemW'(windows[index].rest));
+    assign part_next = second_part(RemW'(windows[index].rest));
     assign covered_d[index] = !windows[index].valid ? '0 :
-        (windows[index].target == map_frame) ? windows[index].part :
-        (windows[index].target == frame) ? windows[index].part_next : '0;
+        (windows[index].target == map_frame) ? part :
+        (windows[index].target == frame) ? part_next : '0;
   end
 
   always_comb begin
@@ -310,14 +308,6 @@ module olv_pk_quiet
   assert property (@(posedge clk) disable iff (!rst_n) 32'(prefix) <= Config.frame_words);
 
   for (genvar index = 0; index < Depth; index++) begin : g_check
-    olv_pk_quiet_parts_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        windows[index].valid |-> windows[index].part == first_part(
-        RemW'(windows[index].rest)
-    ) && windows[index].part_next == second_part(
-        RemW'(windows[index].rest)
-    ));
-
     // A new window only lands on an entry that aging left empty, so laying it over loses nothing
     olv_pk_quiet_new_on_empty_a :
     assert property (@(posedge clk) disable iff (!rst_n)
