@@ -450,7 +450,9 @@ module olv_cfg_cmd_exec
       rd_data[6] <= ApbDataW'(tc_rdata.live.assured_rate);
       rd_data[7] <= limit_word(tc_rdata.live);
       rd_data[8] <= {tc_rdata.state.grant, tc_rdata.state.demand};
-      rd_data[9] <= ApbDataW'(tc_rdata.state.deficit);
+      rd_data[9] <= {
+        {(ApbDataW - DeficitW) {tc_rdata.state.deficit[DeficitW-1]}}, tc_rdata.state.deficit
+      };
     end else if ((eng_state == EngWait) && cmd_onu_rvalid && (active.op == OpReadOnu)) begin
       rd_data[0] <= onu_word_t'{
           reserved_high: '0,

@@ -10,10 +10,13 @@ package olv_pkg;
   localparam int unsigned RateW = 24;
   localparam int unsigned FracW = 8;
   localparam int unsigned WeightW = 8;
-  // Deficits, quanta and the carried level hold 8 fraction bits
-  localparam int unsigned DeficitW = 24;
+  // Deficits, quanta and the carried level hold 8 fraction bits. Deficits and allowances are
+  // two's complement, so that a debt fits, while quanta and weighted quanta are unsigned.
+  localparam int unsigned DeficitW = 25;
   localparam int unsigned QuantumW = 24;
+  localparam int unsigned WeightedW = QuantumW;
   localparam int unsigned DeficitSumW = DeficitW + SlotW;
+  localparam logic [DeficitW-1:0] DeficitTop = {1'b0, {(DeficitW - 1) {1'b1}}};
   // The words at the carried level are summed in 1/256 of a word as well
   localparam int unsigned LevelWordsW = WordW + SlotW + FracW;
   localparam int unsigned FrameW = 16;

@@ -48,8 +48,9 @@ module olv_sp
   localparam int unsigned RoundW = $clog2(Config.max_rounds + 1);
   // Quanta carry FracW fraction bits, as rate credits do
   localparam int unsigned StepW = LevelWordsW + 2;
-  localparam int unsigned ScaledW = QuantumW + 2;
   localparam int unsigned DividendW = StepW - 1;
+  // 256(R - E) less a signed S, with its sign
+  localparam int unsigned ScaledW = DeficitSumW + 1;
   localparam logic [RoundW-1:0] LastRound = RoundW'(Config.max_rounds - 1);
 
   typedef enum logic [2:0] {
@@ -116,8 +117,8 @@ module olv_sp
   assign step_mode = first_size_q && level_q != '0 && level_weight != '0;
   assign keep_level = first_size_q && level_q != '0 && level_weight == '0 && step_up;
 
-  // 256(R - E) - S for the first fresh round and 256(R - E + n) for a later one, whose S is 0. Only
-  // the low bits of S can leave it positive. The fraction byte of S is taken apart, as a borrow
+  // 256(R - E) - S for the first fresh round and 256(R - E + n) for a later one, whose S is 0. S is
+  // signed, and a debt adds to the dividend. The fraction byte of S is taken apart, as a borrow
   // from the whole words, so that the adder spans whole words only.
   logic [ScaledW-FracW-1:0] scaled_words;
   logic [        FracW-1:0] scaled_fraction;
@@ -126,11 +127,10 @@ module olv_sp
   assign scaled_count = first_size_q ? '0 : (ScaledW - FracW)'(open_count);
   assign scaled_fraction = FracW'(0) - deficit_sum[FracW-1:0];
   assign scaled_words = (ScaledW - FracW)'(room) - (ScaledW - FracW)'(pending_extras) -
-      (ScaledW - FracW)'(deficit_sum[QuantumW-1:FracW]) -
+      (ScaledW - FracW)'(signed'(deficit_sum[DeficitSumW-1:FracW])) -
       (ScaledW - FracW)'(deficit_sum[FracW-1:0] != '0) + scaled_count;
   assign scaled = {scaled_words, scaled_fraction};
-  assign scaled_positive = !scaled[ScaledW-1] && scaled != '0 &&
-      deficit_sum[DeficitSumW-1:QuantumW] == '0;
+  assign scaled_positive = !scaled[ScaledW-1] && scaled != '0;
   assign divide = step_mode || (!keep_level && weight_sum != '0 && scaled_positive);
 
   always_comb begin
@@ -412,7 +412,8 @@ module olv_sp
   assign first_weight = longint'(seen_weight_q);
   assign first_need = 256 * longint'(seen_level_extras_q) + longint'(seen_level_words_q);
   assign first_room = 256 * longint'(seen_room_q);
-  assign first_scaled = first_room - 256 * longint'(seen_extras_q) - longint'(seen_deficit_q);
+  assign first_scaled = first_room - 256 * longint'(seen_extras_q) -
+      longint'(signed'(seen_deficit_q));
   assign later_share = (longint'(later_room_q) + longint'(later_count_q) > longint'(later_extras_q))
       ? 256 * (longint'(later_room_q) + longint'(later_count_q) - longint'(later_extras_q)) : 0;
   assign launched = longint'(quantum);

@@ -1,12 +1,13 @@
 // Surplus grant of one slot once its extras and the room are known
 //
 // The fit half runs in the first cycle of the charge step. It takes the candidate from the
-// allowance, tests the minimum grant on the T-CONT's record and checks whether a cut to the room
-// left after the extras would still pass it. The grant half, in the second cycle, picks the
-// outcome (held below the minimum grant, granted whole, cut to what fits, or passed by when no
-// record of the slot fits) and the deficit that stays. A slot left at its maximum with demand
-// keeps its deficit at the start of the rounds, or this pass's excess over it when that is larger
-// and at most half the maximum. The deficit is not on the room loop.
+// allowance, raises it to the smallest record that passes the minimum grant once the allowance
+// reaches half that record, and checks whether a cut to the room left after the extras would still
+// pass. The grant half, in the second cycle, picks the outcome (held below the minimum grant,
+// granted whole, cut to what fits, or passed by when no record of the slot fits) and the signed
+// deficit that stays, which is a debt after a raise. A slot left at its maximum with demand keeps
+// its deficit at the start of the rounds, or this pass's excess over it when that is larger and at
+// most half the maximum. The deficit is not on the room loop.
 
 module olv_sp_grant
   import olv_pkg::*;
@@ -40,31 +41,59 @@ module olv_sp_grant
 
   localparam int unsigned FracShift = FracW;
 
+  logic                negative;
+  logic                need_zero;
+  logic                need_below;
+  logic [   WordW-1:0] least;
+  logic                least_whole;
   logic [   WordW-1:0] whole_words;
+  logic [     WordW:0] half_words;
   logic                take_all;
+  logic                reach_least;
+  logic                half_least;
+  logic                raise;
   logic [   WordW-1:0] cut_words;
   logic [   WordW-1:0] taken;
   logic [DeficitW-1:0] left;
+  logic [DeficitW-1:0] start;
   logic [DeficitW-1:0] half_max;
-  logic [DeficitW-1:0] excess;
+  logic [  DeficitW:0] excess;
   logic [DeficitW-1:0] max_cap;
   logic [DeficitW-1:0] whole_cap;
   logic [DeficitW-1:0] whole_left;
   logic [DeficitW-1:0] kept;
 
+  // Smallest record that passes: the lesser of the need and the remainder, or a word when nothing
+  // is needed
+  assign need_zero = offer.need == '0;
+  assign need_below = offer.need < offer.rem_least;
+  assign least = need_zero ? WordW'(1) : need_below ? offer.need : offer.rem_least;
+  assign least_whole = need_zero ? (offer.rem_least == WordW'(1)) : !need_below;
+
   // Candidate and minimum-grant test; a candidate equal to the lesser remainder takes the whole
-  // remaining demand or maximum
-  assign whole_words = offer.allowance[DeficitW-1:FracShift];
-  assign take_all = whole_words >= offer.rem_least;
+  // remaining demand or maximum. A candidate passes exactly when it reaches the smallest record,
+  // and after the raise exactly when the allowance reaches half of it. The compares against the
+  // smallest record are split into compares against the need and the remainder, so that all of
+  // them run beside its select and the want is one select behind them. A held slot wants its
+  // smallest record, which it is not granted.
+  assign negative = offer.allowance[DeficitW-1];
+  assign whole_words = offer.allowance[DeficitW-2:FracShift];
+  assign half_words = offer.allowance[DeficitW-2:FracShift-1];
+  assign take_all = !negative && whole_words >= offer.rem_least;
+  assign reach_least = take_all || !negative &&
+      (need_zero ? (whole_words != '0) : (whole_words >= offer.need));
+  assign half_least = take_all || !negative && (need_zero ? (half_words != '0) :
+      (half_words >= (WordW + 1)'(offer.need) || half_words >= (WordW + 1)'(offer.rem_least)));
+  assign raise = half_least && !reach_least;
 
   always_comb begin
     fit = '0;
     if (offer.probe) begin
       fit.want = offer.probe_words;
     end else if (offer.eligible) begin
-      fit.want = take_all ? offer.rem_least : whole_words;
-      fit.exhausted = take_all;
-      fit.pass = (fit.want != '0) && (take_all || fit.want >= offer.need);
+      fit.want = take_all ? offer.rem_least : reach_least ? whole_words : least;
+      fit.exhausted = take_all || (raise && least_whole);
+      fit.pass = half_least;
       fit.cut_ok = room.room_ok && (room.avail >= offer.need) && (room.avail != '0);
     end
   end
@@ -72,25 +101,28 @@ module olv_sp_grant
   // Held, whole or cut
   assign cut_words = fit_q.cut_ok ? room_q.avail : '0;
   assign taken = fits_q ? fit_q.want : cut_words;
-  assign left = offer.allowance - {taken, FracShift'(0)};
+  assign left = offer.allowance - DeficitW'({taken, FracShift'(0)});
 
   // At the maximum with demand left, the rest beyond the deficit the rounds started with is this
   // pass's excess. It is kept when it is at most half the maximum and above that deficit, so a
   // share just below the maximum is made up in the next frame while a capped T-CONT never banks
-  // more than one pass's excess. A whole grant of the demand clears the deficit once the record
-  // reaches G, and below G keeps up to one more such grant.
+  // more than one pass's excess. A starting debt counts as 0 here. A whole grant of the demand
+  // clears the deficit once the record reaches G but keeps a debt, and below G keeps up to one
+  // more such grant. The excess takes one more bit, so that a debt less the start cannot wrap.
+  assign start = deficit_start[DeficitW-1] ? '0 : deficit_start;
   assign half_max = DeficitW'({max_words, (FracShift - 1)'(0)});
-  assign excess = left - deficit_start;
-  assign max_cap = (excess <= half_max && excess > deficit_start) ? excess : deficit_start;
+  assign excess = (DeficitW + 1)'(signed'(left)) - (DeficitW + 1)'(start);
+  assign max_cap = (signed'(excess) <= signed'((DeficitW + 1)'(half_max)) &&
+      signed'(excess) > signed'((DeficitW + 1)'(start))) ? excess[DeficitW-1:0] : start;
 
   always_comb begin
     if (offer.stop_at_max) begin
       whole_cap = max_cap;
     end else begin
-      whole_cap = (fit_q.want >= offer.need) ? '0 : {fit_q.want, FracShift'(0)};
+      whole_cap = (fit_q.want >= offer.need) ? '0 : DeficitW'({fit_q.want, FracShift'(0)});
     end
   end
-  assign whole_left = (left < whole_cap) ? left : whole_cap;
+  assign whole_left = (signed'(left) < signed'(whole_cap)) ? left : whole_cap;
 
   // A slot that its maximum has stopped with demand left gathers its quantum under the same rule.
   // Such a slot has no candidate, so its left is the whole allowance.
@@ -151,10 +183,32 @@ module olv_sp_grant
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible |-> grant.data == '0 || (room_q.room_ok && grant.data <= room_q.avail));
 
-  // A held candidate never allocates and keeps its whole allowance
+  // A held candidate never allocates and keeps its whole allowance, which is below half the
+  // smallest record
+  longint allowance_value;
+  assign allowance_value = longint'(signed'(offer.allowance));
+
   olv_sp_grant_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    known && grant.held |-> !grant.alloc && grant.data == '0 && grant.deficit == offer.allowance);
+    known && grant.held |-> !grant.alloc && grant.data == '0 && grant.deficit == offer.allowance
+        && 2 * allowance_value < 256 * longint'(least));
+
+  // The split compares match compares against the smallest record taken whole
+  olv_sp_grant_least_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offer.eligible |-> least != '0 && least <= offer.rem_least
+        && (least >= offer.need || least == offer.rem_least)
+        && least_whole == (least == offer.rem_least)
+        && reach_least == (!negative && whole_words >= least)
+        && half_least == (!negative && half_words >= (WordW + 1)'(least)));
+
+  // A candidate below the smallest record is raised to it
+  olv_sp_grant_raise_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible && fit_q.pass |-> longint'(fit_q.want) ==
+        (allowance_value >= 256 * longint'(offer.rem_least) ? longint'(offer.rem_least)
+            : allowance_value >= 256 * longint'(least) ? allowance_value / 256
+            : longint'(least)));
 
   // Every surplus grant passes the minimum-grant test on the record
   olv_sp_grant_minimum_a :
@@ -185,44 +239,55 @@ module olv_sp_grant
         && (keep_reserve || !fits_q && (!room_q.room_ok || room_q.avail < offer.need
         || room_q.avail == '0)));
 
+  // What a slot at its maximum keeps of a rest: the rest up to the starting deficit (0 for a
+  // debt), or this pass's excess over it when that is larger and at most half the maximum
+  function automatic longint kept_of(input longint left_over);
+    longint owed;
+    longint over;
+    owed = (deficit_start[DeficitW-1]) ? 0 : longint'(deficit_start);
+    over = left_over - owed;
+    if (left_over <= owed) return left_over;
+    if (over > owed && 2 * over <= 256 * longint'(max_words)) return over;
+    return owed;
+  endfunction
+
+  longint rest;
+  longint deficit_value;
+  longint kept_rest;
+  longint kept_allowance;
+  assign rest = allowance_value - 256 * longint'(grant.data);
+  assign deficit_value = longint'(signed'(grant.deficit));
+  assign kept_rest = kept_of(rest);
+  assign kept_allowance = kept_of(allowance_value);
+
   olv_sp_grant_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && !grant.held && !grant.unfit && grant.data != offer.rem_least |->
-        grant.deficit == offer.allowance - {grant.data, FracShift'(0)});
-
-  // What a slot at its maximum keeps of a rest: the rest up to the starting deficit, or this
-  // pass's excess over it when that is larger and at most half the maximum
-  function automatic logic [DeficitW-1:0] kept_of(input logic [DeficitW-1:0] left_over);
-    logic [DeficitW-1:0] bound;
-    bound = (left_over > deficit_start && left_over - deficit_start <= half_max
-        && left_over - deficit_start > deficit_start) ? left_over - deficit_start : deficit_start;
-    return (left_over < bound) ? left_over : bound;
-  endfunction
-
-  logic [DeficitW-1:0] rest;
-  logic [DeficitW-1:0] kept_rest;
-  logic [DeficitW-1:0] kept_allowance;
-  assign rest = offer.allowance - {grant.data, FracShift'(0)};
-  assign kept_rest = kept_of(rest);
-  assign kept_allowance = kept_of(offer.allowance);
+        deficit_value == rest);
 
   // A whole remainder of the maximum with demand left keeps no more than its rest and its bound;
-  // one of the demand clears the deficit on a record that reaches G and otherwise keeps at most
+  // one of the demand keeps only a debt on a record that reaches G and otherwise keeps at most
   // one more such grant
   olv_sp_grant_whole_deficit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.eligible && grant.alloc && grant.data == offer.rem_least |->
-        grant.deficit <= rest
-        && (offer.stop_at_max ? grant.deficit == kept_rest
-            : grant.data >= offer.need ? grant.deficit == '0
-            : grant.deficit <= {grant.data, FracShift'(0)}));
+        deficit_value <= rest
+        && (offer.stop_at_max ? deficit_value == kept_rest
+            : grant.data >= offer.need ? deficit_value == ((rest < 0) ? rest : 0)
+            : deficit_value == ((rest < 256 * longint'(grant.data)) ? rest
+                : 256 * longint'(grant.data))));
+
+  // A raise leaves a debt of at most half the record
+  olv_sp_grant_debt_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known && offer.eligible && grant.alloc |-> 2 * rest >= -256 * longint'(grant.data));
 
   // A slot stopped at its maximum with demand left gathers under the same rule, and any other
   // stopped slot keeps its deficit
   olv_sp_grant_keep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && offer.keep |-> !grant.alloc && (offer.stop_at_max
-        ? grant.deficit == kept_allowance
+        ? deficit_value == kept_allowance
         : grant.deficit == deficit));
 
   olv_sp_grant_idle_a :

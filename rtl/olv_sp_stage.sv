@@ -2,11 +2,11 @@
 //
 // A slot is either offered a probe (first fresh round, idle monitor-sourced T-CONT with a maximum
 // above 0 whose poll age is due) or, when it is open for surplus, its allowance: the deficit plus
-// the weighted quantum, both in 1/256 of a word. An eligible slot of some weight that its demand or
-// maximum has stopped is offered its allowance too, since one stopped at its maximum with demand
-// left can keep gathering its quanta. The sweep engine multiplies
-// weight and quantum as the entry lands, so that the multiplier and this add sit in different
-// cycles.
+// the weighted quantum, both in 1/256 of a word. The deficit is signed, so the allowance of a slot
+// in debt can be negative. An eligible slot of some weight that its demand or maximum has stopped
+// is offered its allowance too, since one stopped at its maximum with demand left can keep
+// gathering its quanta. The sweep engine multiplies weight and quantum as the entry lands, so that
+// the multiplier and this add sit in different cycles.
 
 module olv_sp_stage
   import olv_pkg::*;
@@ -31,7 +31,8 @@ module olv_sp_stage
     output sp_offer_t                offer
 );
 
-  localparam int unsigned SumW = DeficitW + 1;
+  // Signed deficit plus unsigned product
+  localparam int unsigned SumW = DeficitW + 2;
 
   logic             probe;
   logic             drr;
@@ -41,6 +42,7 @@ module olv_sp_stage
   logic [WordW-1:0] rem_demand;
   logic [WordW-1:0] rem_max;
   logic [ SumW-1:0] sum;
+  logic             sum_over;
   logic [WordW-1:0] probe_words;
 
   // Probe or DRR
@@ -55,8 +57,10 @@ module olv_sp_stage
   assign rem_demand = demand_left ? state.demand - state.grant : '0;
   assign rem_max = max_left ? conf.max_words - state.grant : '0;
 
-  // Allowance. An open turn already had its quantum in the round that cut it.
-  assign sum = SumW'(state.deficit) + (turn ? '0 : SumW'(weighted));
+  // Allowance, saturated above only. An open turn already had its quantum in the round that cut
+  // it.
+  assign sum = SumW'(signed'(state.deficit)) + (turn ? '0 : SumW'(weighted));
+  assign sum_over = !sum[SumW-1] && (sum[SumW-2:DeficitW-1] != '0);
   assign probe_words = (sched.min_grant < conf.max_words) ? sched.min_grant : conf.max_words;
 
   always_comb begin
@@ -65,7 +69,7 @@ module olv_sp_stage
     offer.probe = probe;
     offer.keep = keep;
     if (drr || keep) begin
-      offer.allowance = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
+      offer.allowance = sum_over ? DeficitTop : sum[DeficitW-1:0];
     end
     if (drr) begin
       offer.rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
@@ -110,15 +114,15 @@ module olv_sp_stage
   // The allowance is the deficit plus the weighted quantum, or the deficit alone on an open turn,
   // saturated at the top of its range. The weighted input holds the slot's own product only while
   // a slot is valid and is left over from an earlier slot, or unknown, between slots.
-  logic [SumW-1:0] full_sum;
-  assign full_sum = SumW'(state.deficit) + SumW'(weighted);
+  longint full_sum;
+  assign full_sum = longint'(signed'(state.deficit)) + longint'(weighted);
 
   olv_sp_stage_allowance_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     known && valid && (offer.eligible || offer.keep) |->
         (turn ? offer.allowance == state.deficit
-            : full_sum[DeficitW] ? offer.allowance == '1
-            : offer.allowance == full_sum[DeficitW-1:0]));
+            : full_sum > longint'(DeficitTop) ? offer.allowance == DeficitTop
+            : longint'(signed'(offer.allowance)) == full_sum));
 `endif
 
 endmodule

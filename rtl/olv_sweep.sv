@@ -141,7 +141,7 @@ module olv_sweep
   logic                           round_finishing;
   logic                           turn_pending;
   logic          [     SlotW-1:0] finish_slot;
-  logic          [  DeficitW-1:0] join_weighted;
+  logic          [ WeightedW-1:0] join_weighted;
   logic                           weigh_ready;
   logic          [JoinCountW+1:0] weigh_pending;
   logic          [    CountW-1:0] issue_left;
@@ -575,7 +575,7 @@ module olv_sweep
       .in_events          (join_events),
       .in_turn            (join_d.tc.turn),
       .in_passed          (join_d.tc.passed),
-      .in_weighted        (join_weighted),
+      .in_weighted        (DeficitW'(join_weighted)),
       .wr_valid           (wr_valid),
       .wr_done            (write_fire),
       .wr_slot            (wr_slot),

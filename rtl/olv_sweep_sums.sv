@@ -1,13 +1,13 @@
 // Sums of a sweep for the surplus round control
 //
 // The slot in the sweep's write-back stage is worked out here while its writes wait: whether it
-// stays open for surplus, and its candidate: at the carried level in the assured sweep, and on its
-// deficit alone after a round, since only a slot that passes at any quantum has its extras set
-// aside for the next one. The flags that count an ONU's burst overhead into E and E_L once per
-// sweep live in the ONU word, so the slot's ONU write leaves them there, and a short history of
-// the last flags written covers the slots whose ONU read went out before those writes. Once the
-// state write is granted the slot is registered and added to the weight sum, its count, the
-// deficit sum, the level sums and the extras.
+// stays open for surplus, and its candidate after the raise to the smallest record: at the carried
+// level in the assured sweep, and on its deficit alone after a round, since only a slot that passes
+// at any quantum has its extras set aside for the next one. The flags that count an ONU's burst
+// overhead into E and E_L once per sweep live in the ONU word, so the slot's ONU write leaves them
+// there, and a short history of the last flags written covers the slots whose ONU read went out
+// before those writes. Once the state write is granted the slot is registered and added to the
+// weight sum, its count, the signed deficit sum, the level sums and the extras.
 
 module olv_sweep_sums
   import olv_pkg::*;
@@ -65,7 +65,8 @@ module olv_sweep_sums
   localparam int unsigned NumOnus = Config.num_onu;
   localparam int unsigned OnuIndexW = (NumOnus > 1) ? $clog2(NumOnus) : 1;
   localparam int unsigned ExtrasW = WordW + 1;
-  localparam int unsigned AllowW = DeficitW + 1;
+  // Signed deficit plus unsigned product
+  localparam int unsigned AllowW = DeficitW + 2;
 
   // Slot with its candidate tested
   typedef struct packed {
@@ -73,7 +74,7 @@ module olv_sweep_sums
     logic                joins;
     logic                pass;
     logic                below;
-    logic [DeficitW-1:0] level_amount;
+    logic [QuantumW-1:0] level_amount;
     logic [WeightW-1:0]  weight;
     logic [DeficitW-1:0] deficit;
     logic [ExtrasW-1:0]  extras;
@@ -96,12 +97,21 @@ module olv_sweep_sums
 
   // Candidate at the next quantum
   logic         [      AllowW-1:0] allow_sum;
+  logic                            allow_negative;
+  logic                            allow_over;
   logic         [       WordW-1:0] whole_words;
+  logic         [         WordW:0] half_words;
   logic         [       WordW-1:0] rem_demand;
   logic         [       WordW-1:0] rem_max;
   logic         [       WordW-1:0] rem_least;
   logic         [       WordW-1:0] need;
+  logic                            need_below;
+  logic         [       WordW-1:0] least;
+  logic                            least_whole;
   logic                            take_all;
+  logic                            reach_least;
+  logic                            half_least;
+  logic                            raise;
 
   // Counted flags
   count_entry_t [CountHistory-1:0] recent;
@@ -128,17 +138,35 @@ module olv_sweep_sums
   endfunction
 
   // The candidate of the allowance d + w * L in the assured sweep, or of the deficit d as written
-  // after a round, and the minimum-grant test on the record, as a visit would make them
-  assign allow_sum = AllowW'(visit_state.deficit) +
+  // after a round, and the minimum-grant test on the record, as a visit would make them. Above
+  // the allowance saturates, and a negative one has no candidate.
+  assign allow_sum = AllowW'(signed'(visit_state.deficit)) +
       ((mode == SweepAssured) ? AllowW'(visit_product) : '0);
-  assign whole_words = allow_sum[DeficitW] ? '1 : allow_sum[DeficitW-1:FracW];
+  assign allow_negative = allow_sum[AllowW-1];
+  assign allow_over = !allow_negative && (allow_sum[AllowW-2:QuantumW] != '0);
+  assign whole_words = allow_sum[QuantumW-1:FracW];
+  assign half_words = allow_sum[QuantumW-1:FracW-1];
   assign rem_demand = (visit_state.demand > visit_state.grant) ?
       visit_state.demand - visit_state.grant : '0;
   assign rem_max = (visit_conf.max_words > visit_state.grant) ?
       visit_conf.max_words - visit_state.grant : '0;
   assign rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
   assign need = (min_grant > visit_state.grant) ? min_grant - visit_state.grant : '0;
-  assign take_all = whole_words >= rem_least;
+
+  // A candidate passes when it reaches the smallest record, and is raised to that record when the
+  // allowance reaches half of it. The smallest record is the lesser of the need and the remainder,
+  // or a word when nothing is needed, so the compares against it are split into compares against
+  // both, which run beside the remainder's own select. An allowance above the word range takes
+  // the whole remainder.
+  assign need_below = need < rem_least;
+  assign least = (need == '0) ? WordW'(1) : need_below ? need : rem_least;
+  assign least_whole = (need == '0) ? (rem_least == WordW'(1)) : !need_below;
+  assign take_all = !allow_negative && (allow_over || whole_words >= rem_least);
+  assign reach_least = take_all || !allow_negative &&
+      ((need == '0) ? (whole_words != '0) : (whole_words >= need));
+  assign half_least = take_all || !allow_negative && ((need == '0) ? (half_words != '0) :
+      (half_words >= (WordW + 1)'(need) || half_words >= (WordW + 1)'(rem_least)));
+  assign raise = half_least && !reach_least;
 
   // Flags of the ONU before this slot: the word as read, or a write that the read missed
   always_comb begin
@@ -158,9 +186,16 @@ module olv_sweep_sums
     tested_d.assured = (mode == SweepAssured);
     tested_d.joins = tested_d.assured ? (visit_eligible && visit_conf.weight != '0 &&
                                          rem_least != '0) : visit_again;
-    tested_d.level_amount = take_all ? {rem_least, FracW'(0)} : allow_sum[DeficitW-1:0];
-    tested_d.pass = take_all ? (rem_least != '0) : (whole_words != '0 && whole_words >= need);
-    tested_d.below = !take_all;
+    // F takes the allowance, or the record when that is more, up to the whole remainder
+    if (take_all) begin
+      tested_d.level_amount = {rem_least, FracW'(0)};
+    end else if (raise) begin
+      tested_d.level_amount = {least, FracW'(0)};
+    end else begin
+      tested_d.level_amount = allow_sum[QuantumW-1:0];
+    end
+    tested_d.pass = half_least;
+    tested_d.below = !take_all && !(raise && least_whole);
     tested_d.weight = visit_conf.weight;
     tested_d.deficit = visit_state.deficit;
     tested_d.counted = visit_counted || recent_counted;
@@ -228,7 +263,7 @@ module olv_sweep_sums
       weight_total <= weight_total + WeightSumW'(tested_q.weight);
       count_total  <= count_total + (SlotW + 1)'(1);
       if (tested_q.assured) begin
-        deficit_total <= deficit_total + DeficitSumW'(tested_q.deficit);
+        deficit_total <= deficit_total + DeficitSumW'(signed'(tested_q.deficit));
         if (tested_q.pass) begin
           level_total <= level_total + LevelWordsW'(tested_q.level_amount);
         end
@@ -368,17 +403,38 @@ module olv_sweep_sums
   ) |-> deficit_total == '0 && level_total == '0 && level_weight_total == '0 &&
       level_extras_total == '0);
 
+  // Candidate after the raise, and the split compares against the smallest record taken whole
+  logic [WordW-1:0] candidate;
+  assign candidate = take_all ? rem_least : raise ? least : allow_negative ? '0 : whole_words;
+
+  olv_sweep_sums_least_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_take && rem_least != '0 |->
+          reach_least == (!allow_negative && (allow_over || whole_words >= least))
+          && half_least == (!allow_negative && (allow_over || half_words >= (WordW + 1)'(least)))
+          && least != '0
+          && least_whole == (least == rem_least));
+
   // The candidate passes whole or at the minimum grant on the record, F takes at most the whole
   // remainder, and W_L takes only the slots that level L leaves short
   olv_sweep_sums_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_take && tested_d.pass |-> tested_d.level_amount <= {rem_least, FracW'(0)}
-          && (take_all || 32'(visit_state.grant) + 32'(whole_words) >= 32'(min_grant)));
+      visit_take && tested_d.pass && rem_least != '0 |->
+          tested_d.level_amount <= {rem_least, FracW'(0)}
+          && tested_d.level_amount >= {candidate, FracW'(0)} && candidate != '0
+          && (candidate == rem_least || 32'(visit_state.grant) + 32'(candidate) >= 32'(min_grant)));
+
+  // A held candidate's allowance is below half its smallest record
+  olv_sweep_sums_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_take && !tested_d.pass && rem_least != '0 |->
+          2 * longint'(signed'(visit_state.deficit)) + ((mode == SweepAssured) ?
+          2 * longint'(visit_product) : 0) < 256 * longint'(least));
 
   olv_sweep_sums_short_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_take && tested_d.below |-> whole_words < rem_least
-          && tested_d.level_amount < {rem_least, FracW'(0)});
+      visit_take && tested_d.below && rem_least != '0 |-> candidate < rem_least
+          && (!tested_d.pass || tested_d.level_amount < {rem_least, FracW'(0)}));
 
   // A slot that joins E leaves its ONU counted, and E_L only within E
   olv_sweep_sums_mark_a :

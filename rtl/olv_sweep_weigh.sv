@@ -33,7 +33,7 @@ module olv_sweep_weigh
     input  logic [      SlotW-1:0] land_slot,
     input  logic [    WeightW-1:0] land_weight,
     input  logic                   pop,
-    output logic [   DeficitW-1:0] weighted,
+    output logic [  WeightedW-1:0] weighted,
     output logic                   ready,
     output logic [QueueCountW+1:0] pending
 );
@@ -49,9 +49,9 @@ module olv_sweep_weigh
   logic [   ProductW-1:0] weigh_product;
   logic                   product_valid;
   logic                   product_over;
-  logic [   DeficitW-1:0] product_low;
-  logic [   DeficitW-1:0] product;
-  logic [   DeficitW-1:0] queue_head;
+  logic [  WeightedW-1:0] product_low;
+  logic [  WeightedW-1:0] product;
+  logic [  WeightedW-1:0] queue_head;
   logic                   queue_empty;
   logic                   queue_full;
   logic [QueueCountW-1:0] queue_count;
@@ -89,8 +89,8 @@ module olv_sweep_weigh
       weigh_quantum <= land_finish ? finish_quantum : round_quantum;
     end
     if (weigh_valid) begin
-      product_over <= |weigh_product[ProductW-1:DeficitW];
-      product_low  <= weigh_product[DeficitW-1:0];
+      product_over <= |weigh_product[ProductW-1:WeightedW];
+      product_low  <= weigh_product[WeightedW-1:0];
     end
   end
 
@@ -102,7 +102,7 @@ module olv_sweep_weigh
   // registered or queued beside it.
   olv_sweep_fifo #(
       .Depth (Depth),
-      .data_t(logic [DeficitW-1:0])
+      .data_t(logic [WeightedW-1:0])
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -126,15 +126,15 @@ module olv_sweep_weigh
   // Reference products in landing order, each formed whole as its slot lands
   localparam int unsigned RefDepth = Depth + 2;
 
-  logic [   RefDepth-1:0][DeficitW-1:0] expected;
-  logic [QueueCountW+1:0]               expected_count;
-  logic [   ProductW-1:0]               land_product;
-  logic [   DeficitW-1:0]               land_expected;
+  logic [   RefDepth-1:0][WeightedW-1:0] expected;
+  logic [QueueCountW+1:0]                expected_count;
+  logic [   ProductW-1:0]                land_product;
+  logic [  WeightedW-1:0]                land_expected;
 
   assign land_product = ProductW'(land_weight) *
       ProductW'(land_finish ? finish_quantum : round_quantum);
-  assign land_expected = (land_product > ProductW'({DeficitW{1'b1}})) ? '1 :
-      land_product[DeficitW-1:0];
+  assign land_expected = (land_product > ProductW'({WeightedW{1'b1}})) ? '1 :
+      land_product[WeightedW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -174,7 +174,8 @@
 #define OLV_RD_GRANTED_SHIFT     16u
 #define OLV_RD_GRANTED_MASK      0xFFFF0000u
 #define OLV_RD_DEFICIT_SHIFT     0u
-#define OLV_RD_DEFICIT_MASK      0x00FFFFFFu
+/* The deficit is two's complement, sign-extended to the whole word */
+#define OLV_RD_DEFICIT_MASK      0xFFFFFFFFu
 #define OLV_RD_STATE             8u
 #define OLV_RD_DEFICIT           9u
 

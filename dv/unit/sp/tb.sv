@@ -16,7 +16,7 @@ module tb;
   localparam int unsigned WatchdogCycles = 5_000_000;
   localparam int unsigned WordTop = (1 << WordW) - 1;
   localparam longint unsigned WeightSumTop = (64'd1 << WeightSumW) - 1;
-  localparam longint unsigned DeficitSumTop = (64'd1 << DeficitSumW) - 1;
+  localparam longint unsigned DeficitSumTop = (64'd1 << (DeficitSumW - 1)) - 1;
   localparam longint unsigned LevelWordsTop = (64'd1 << LevelWordsW) - 1;
 
   // A round that has not started after this many cycles is taken as lost. The specification

@@ -9,7 +9,7 @@ module tb;
   localparam int unsigned NumOnu = 8;
   localparam int unsigned FrameWords = 700;
   localparam int unsigned OnuIndexW = $clog2(NumOnu);
-  localparam int unsigned MaxDeficit = (1 << DeficitW) - 1;
+  localparam int unsigned MaxDeficit = (1 << (DeficitW - 1)) - 1;
   localparam int unsigned MaxWord = (1 << WordW) - 1;
 
   // Cycles a sweep may take beyond two per slot when nothing else uses the SRAMs
