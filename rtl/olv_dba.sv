@@ -437,6 +437,7 @@ module olv_dba
       .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
+      .min_grant     (sched.min_grant),
       .level_words   (level_words),
       .level_weight  (level_weight),
       .level_extras  (level_extras),

@@ -4,7 +4,8 @@
 // the first fresh round from the assured sweep's sums, by a step from the carried level L or from
 // (256(R - E) - S) / W, then finish a round that an earlier pass left unfinished at its saved
 // quantum, and run fresh rounds from slot 0 after it, each later one sized by 256(R - E + n) / W
-// from what the round before it left, up to max_rounds fresh rounds. The first round of a pass
+// from what the round before it left, up to max_rounds fresh rounds. The last of them takes at
+// least 256 * G, so that every open slot can take its smallest record. The first round of a pass
 // sets L to its quantum and every later round adds its own, each as it starts.
 
 module olv_sp
@@ -23,6 +24,7 @@ module olv_sp
     input  logic   [        SlotW:0] open_count,
     input  logic   [      WordW-1:0] pending_extras,
     input  logic   [DeficitSumW-1:0] deficit_sum,
+    input  logic   [      WordW-1:0] min_grant,
     input  logic   [LevelWordsW-1:0] level_words,
     input  logic   [ WeightSumW-1:0] level_weight,
     input  logic   [      WordW-1:0] level_extras,
@@ -86,6 +88,9 @@ module olv_sp
 
   logic                  pass_start;
   logic                  skip_pass;
+  logic                  last_fresh;
+  logic   [QuantumW-1:0] quantum_floor;
+  logic   [QuantumW-1:0] load_quantum;
   logic                  more_rounds;
   logic                  leave;
 
@@ -187,6 +192,13 @@ module olv_sp
     end
   end
 
+  // The last fresh round that the pass can run takes at least 256 * G. The first fresh round is
+  // sized by the steps alone, even where it is the last.
+  assign last_fresh = !first_size_q && round_q == LastRound;
+  assign quantum_floor = {min_grant, FracW'(0)};
+  assign load_quantum = (last_fresh && next_quantum_q[QuantumW-1:FracW] < min_grant) ?
+      quantum_floor : next_quantum_q;
+
   // Round sequence. The quantum register keeps the quantum of the last round launched, which is
   // the unfinished round's whenever the unfinished flag is set, because a new quantum is loaded
   // only while no round is unfinished. The first fresh round's quantum waits in next_quantum_q
@@ -254,7 +266,7 @@ module olv_sp
           end
           StLoad: begin
             if (!finishing_q) begin
-              quantum_q <= next_quantum_q;
+              quantum_q <= load_quantum;
             end
             state_q <= StLaunch;
           end
@@ -587,10 +599,16 @@ module olv_sp
           : launched * first_weight <= first_scaled
             && first_scaled < (launched + 1) * first_weight);
 
+  // A later fresh round takes the quotient, or 256 * G in the last one when that is more
+  longint later_floor;
+  assign later_floor = (32'(fresh_rounds) + 1 == Config.max_rounds) ? 256 * longint'(min_grant) : 0;
+
   olv_sp_later_quantum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      later_fresh_start |-> launched * longint'(later_weight_q) <= later_share
-          && (launched == QuantumTop || later_share < (launched + 1) * longint'(later_weight_q)));
+      later_fresh_start |-> launched >= later_floor
+          && later_share < (launched + 1) * longint'(later_weight_q)
+          && (launched == later_floor || launched * longint'(later_weight_q) <= later_share)
+          || launched == QuantumTop && launched * longint'(later_weight_q) <= later_share);
 
   // One division at most before each round, none between a finishing round and the first fresh
   // round, which was sized ahead of it

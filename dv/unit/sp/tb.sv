@@ -106,6 +106,7 @@ module tb;
   logic        [   QuantumW-1:0] level_finish;
   logic                          quantum_valid;
   logic        [   QuantumW-1:0] quantum_first;
+  logic        [      WordW-1:0] sp_min_grant;
 
   olv_sp #(
       .Config(TbConfig)
@@ -121,6 +122,7 @@ module tb;
       .open_count    (open_count),
       .pending_extras(pending_extras),
       .deficit_sum   (deficit_sum),
+      .min_grant     (sp_min_grant),
       .level_words   (level_words),
       .level_weight  (level_weight),
       .level_extras  (level_extras),
@@ -396,6 +398,8 @@ module tb;
   bit              model_shortfall;
   sums_t           frame_sums;
   int unsigned     cut_leaves;
+
+  assign sp_min_grant = WordW'(min_grant);
 
   function automatic bit eligible(input int unsigned slot);
     return tc_valid[slot] && onu_active[tc_onu[slot]];
