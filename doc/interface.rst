@@ -709,7 +709,8 @@ The surplus rounds are water filling carried out as deficit round robin. Every q
 rounds is kept in 1/256 of a word: the quantum Q of a round (per unit of weight), the carried
 level L, every deficit and every allowance. Quanta and L are 24 bits wide and saturate at
 2^24 - 1. Deficits and allowances are signed, 25 bits wide, and saturate at 2^24 - 1 above. A
-negative deficit is a debt (see below), never below -128 * 65,535. Grants are whole words, and the
+negative deficit is a debt (see below), never below -128 * 65,535. The weighted quantum w * Q of an
+allowance saturates at 2^24 - 1 before the deficit is added to it. Grants are whole words, and the
 fractions stay in the deficits.
 
 If any shortfall occurred in the fixed or assured sweep, or R is 0, no surplus round runs and L

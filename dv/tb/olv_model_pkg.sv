@@ -1343,7 +1343,8 @@ package olv_model_pkg;
 
     // Allowance of a deficit and weight at a quantum, all in 1/256 of a word
     function int allowance_of(int deficit, int weight, int quantum);
-      return saturate_deficit(longint'(deficit) + longint'(weight) * longint'(quantum));
+      return saturate_deficit(longint'(deficit) +
+                              saturate_fraction(longint'(weight) * longint'(quantum)));
     endfunction
 
     // Whole words that an allowance lets the slot take, none on a debt

@@ -75,7 +75,9 @@ package sp_ref;
   // Allowance of a slot at a quantum or level, saturating above
   function automatic longint signed allowance_at(input int deficit, input int unsigned weight,
                                                  input longint unsigned quantum);
-    return saturate_signed(longint'(deficit) + longint'(weight) * longint'(quantum));
+    longint product = longint'(weight) * longint'(quantum);
+    if (product > longint'(UnitMax)) product = longint'(UnitMax);
+    return saturate_signed(longint'(deficit) + product);
   endfunction
 
   // c(A) = min(floor(A / 256), D - x, M - x), or 0 for a debt

@@ -749,12 +749,12 @@ module tb;
         longint'(sp_ref::maximum_left(view)) + extras >= reserve_words();
   endfunction
 
-  // Whether a slot is an absorber once granted the given words, its burst then open
-  function automatic bit absorber_after(input int slot, input int words);
+  // Whether a slot can take the whole room left, its next allocation's extras included
+  function automatic bit whole_room(input int slot);
     slot_t view = view_of(slot);
-    view.words += words;
-    return sp_ref::open_for_surplus(view) && sp_ref::demand_left(view) >= reserve_words() &&
-        sp_ref::maximum_left(view) >= reserve_words();
+    longint extras = longint'(extras_of(slot));
+    return longint'(sp_ref::demand_left(view)) + extras >= longint'(m_room) &&
+        longint'(sp_ref::maximum_left(view)) + extras >= longint'(m_room);
   endfunction
 
   function automatic void model_fixed();
@@ -912,6 +912,7 @@ module tb;
       visit_t result;
       bit     open_turn;
       bit     unfit;
+      bit     takes_whole;
       if (drained) begin
         reach.early_ends++;
         m_weight = next_weight;
@@ -938,15 +939,13 @@ module tb;
         );
 
         // While an absorber's burst is closed and none is open, a grant that would leave less
-        // than the reserve is cut down to leave it, and a probe is not made, unless the slot is
-        // an absorber with its burst open after the grant. A grant cut down below the minimum
-        // grant test passes the slot by.
+        // than the reserve is cut down to leave it, and a probe is not made, unless the slot can
+        // take the whole room. A grant cut down below the minimum grant test passes the slot by.
+        takes_whole = whole_room(slot);
         if (result.alloc && m_absorber_closed && !m_absorber_open &&
             m_room >= reserve_words() && (result.cut || m_room - extras_of(
                 slot
-            ) - int'(result.data) < reserve_words()) && !absorber_after(
-                slot, int'(result.data)
-            )) begin
+            ) - int'(result.data) < reserve_words()) && !takes_whole) begin
           int reduced = m_room - extras_of(slot) - reserve_words();
           reach.reserve_passes++;
           result.cut  = 1'b0;
@@ -985,7 +984,7 @@ module tb;
         end
         if (result.cut && result.alloc && result.data < min_grant) reach.cut_on_record++;
         if (result.alloc) allocate(slot, int'(result.data), 1'b0);
-        if (result.alloc && absorber(slot)) m_absorber_open = 1'b1;
+        if (result.alloc && takes_whole) m_absorber_open = 1'b1;
         image_tc[slot].state.deficit = DeficitW'(result.deficit);
         drained = result.alloc && !result.cut && m_room == 0;
         if (result.probe && result.alloc && m_room == 0) reach.probe_drains++;
