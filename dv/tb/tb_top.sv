@@ -95,6 +95,7 @@ module tb;
   `include "tests_defects.svh"
   `include "tests_floods.svh"
   `include "tests_reserve.svh"
+  `include "tests_absorb.svh"
 
   initial begin
     string name;
@@ -117,6 +118,7 @@ module tb;
     if (!matched) run_defect_test(name, matched);
     if (!matched) run_flood_test(name, matched);
     if (!matched) run_reserve_test(name, matched);
+    if (!matched) run_absorb_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
