@@ -96,6 +96,7 @@ module tb;
   `include "tests_floods.svh"
   `include "tests_reserve.svh"
   `include "tests_held.svh"
+  `include "tests_absorb.svh"
 
   initial begin
     string name;
@@ -119,6 +120,7 @@ module tb;
     if (!matched) run_flood_test(name, matched);
     if (!matched) run_reserve_test(name, matched);
     if (!matched) run_held_test(name, matched);
+    if (!matched) run_absorb_test(name, matched);
     if (!matched) $fatal(1, "unknown test %s", name);
 
     env.finish();
