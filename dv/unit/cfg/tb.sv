@@ -662,7 +662,7 @@ module tb;
         m_rd[6] = 32'(m_live[slot].assured_rate);
         m_rd[7] = {8'b0, m_live[slot].weight, m_live[slot].max_words};
         m_rd[8] = {m_state[slot].grant, m_state[slot].demand};
-        m_rd[9] = 32'(m_state[slot].deficit);
+        m_rd[9] = 32'(signed'(m_state[slot].deficit));
         if (!((m_shadow[slot].valid && m_shadow[slot].alloc_id == alloc) ||
               (m_live[slot].valid && m_live[slot].alloc_id == alloc))) begin
           result = ResNotFound;
