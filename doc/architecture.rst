@@ -179,12 +179,16 @@ queue holds two slots. A T-CONT read may go out in the cycle a slot leaves it, w
 every two cycles. The candidate is the whole-word part of the allowance, capped by the lesser of
 the remaining demand and maximum. It passes the minimum-grant test when it is above 0 and either
 takes that whole remainder or brings the record to G. We compare it with the words the record still
-lacks (G less the data words so far), so no adder sits behind the candidate. A slot whose candidate
-fails is held: nothing is granted and the allowance stays in the deficit. For example, with G = 16,
-a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500 (5.86 words), is held
-for two rounds and granted 17 words in the third, keeping a deficit of 148. A grant that takes the
-whole remaining demand clears the deficit when the record reaches G, and otherwise keeps the lesser
-of what is left of the allowance and the grant itself in 1/256 of a word. A grant of the whole
+lacks (G less the data words so far), so no adder sits behind the candidate. A candidate that
+fails is raised to the smallest record that passes, the lesser of those words and the remainder,
+when the allowance shifted right by 7 bits reaches it, that is at half the record. The rest of the
+record becomes a debt, so deficits and allowances are signed 25-bit values. A slot whose candidate
+fails and is not raised is held: nothing is granted and the allowance stays in the deficit. For
+example, with G = 16, a backlogged weight-1 T-CONT with nothing granted yet, at a quantum of 1,500
+(5.86 words), is held in the first round and raised in the second at an allowance of 3,000
+(11.72 words), and takes 16 words with a debt of 1,096. A grant that takes the whole remaining
+demand keeps only a debt when the record reaches G, and otherwise keeps the lesser of what is left
+of the allowance and the grant itself in 1/256 of a word. A grant of the whole
 remaining maximum with demand left, and a slot that its maximum has stopped, keep the deficit the
 slot had when the rounds began, or the excess of this pass over it when that is larger and at most
 half the maximum (see `Surplus rounds`_). A slot of some weight that its demand has stopped keeps its deficit.
@@ -194,7 +198,8 @@ Sums for the next round
 
 ``olv_sweep_sums`` sees every slot of the assured sweep and the rounds while the slot waits in
 the write-back stage. It works out whether the slot stays open for surplus and tests a candidate
-against the minimum grant. In the assured sweep the candidate is c_L, taken from the deficit plus
+against the minimum grant after the raise. In the assured sweep the candidate is c_L, taken from
+the deficit plus
 the weight times the carried level L, or times level_finish for a slot that an unfinished round has
 still to visit (except the slot whose open turn that round will serve with its deficit alone).
 After a round it is c(d), taken from the deficit as written alone, because only a slot that passes
@@ -283,7 +288,9 @@ copying them (the sums are listed under `Sums for the next round`_). In the firs
 the case and registers it, in the second it loads the divider, and a round starts 29 cycles after
 the sweep before it. A later round takes floor(256(R - E + n) / W), where n is the count of slots
 in W that the sums keep beside W. Its dividend can pass 24 bits, so the divider gets 25 and the
-quotient saturates on overflow.
+quotient saturates on overflow. The last fresh round that a pass can run takes at least 256 G, a
+compare and a select on the quotient before it is launched, so that a slot held below half its
+record in the rounds before gets its record and the room does not stay idle.
 
 The first fresh round of a pass is sized from the assured sweep's sums, and this happens before a
 finishing round runs, because the finishing round's sweep clears them. Its quantum then waits in a
@@ -296,8 +303,7 @@ the step needs. One more adder then gives L + q, or L - q - 1 as L + ~q, whose c
 whether the step stayed at or above 0. A step down whose quotient does not fit 24 bits gives 0.
 Take the second map of the specification's example: F - 256(R - E_L) is 24,192 and W_L is 24, so
 the divider gets 24,191 and returns 1,007, and the quantum is 188,408 - 1,008 = 187,400. The
-fallback (256(R - E) - S) / W looks only at the low 24 bits of S, because a larger S leaves nothing
-to divide.
+fallback (256(R - E) - S) / W takes S signed, because debts can make it negative.
 
 L is a register, and level_finish (L plus the unfinished round's quantum, or L when no round is
 unfinished) comes from the adder that raises L, with no register of its own. Both change only
@@ -325,12 +331,17 @@ so such a slot could not be served by a later round of it anyway, and keeping it
 extras in the next quantum would shrink that quantum for the slots that can use it. A cut
 always takes the room to 0, so the rounds end at a cut exactly when they run out of room.
 
-The charge step also keeps room for an absorber, a slot that can take G plus the largest burst's
-extras. Its write-back stage notes, during the assured sweep, whether an absorber was left with
-its burst closed and whether one has it open. While only the first holds, the first cycle of the
-charge step subtracts a registered reserve from the room left after the extras and the candidate,
-alongside the fit subtraction, and a new burst for a slot that is not an absorber that would leave
-less is passed by. The first surplus grant to an absorber clears the hold for the pass.
+The charge step also keeps room for an absorber, a slot whose remainder plus the extras of its
+next allocation reaches the reserve, G plus the largest burst's extras. Its write-back stage notes,
+during the assured sweep, whether an absorber was left with its burst closed and whether one has it
+open. While only the first holds, the first cycle of the charge step subtracts the registered
+reserve from the room left after the extras and the candidate, alongside the fit subtraction, and
+compares the remainder plus the extras with the room. A grant that would leave less than the
+reserve, to a slot that cannot take the whole room, is cut down to the room less the extras and
+the reserve, or passed by when that fails the minimum grant. The cut-down size is registered with
+the fit, so the room loop only selects the reserve as the room left. The first surplus grant to a
+slot that can take the whole room clears the hold for the pass. The reserve is recomputed one
+profile a cycle at the start of each pass, because the overheads and G change only in a commit.
 
 A slot stopped by its maximum with demand left keeps gathering. The stage offers it the same
 allowance as an open slot, and the grant step keeps the part of it beyond ``deficit_start`` (the
@@ -339,8 +350,9 @@ otherwise no more than ``deficit_start``. So a T-CONT whose share lies just belo
 takes in the next frame what a frame with a high level offered beyond the maximum, while one that
 its maximum caps in every frame never builds a rest beyond one pass. A whole grant of the maximum
 with demand left treats what is left of its allowance the same way. The assured sweep copies every
-slot's deficit into ``deficit_start`` in the state lane for this. The field takes 24 bits, which
-bring the state lane to 183 bits, held in macros 128 and 64 bits wide. The excess comes from one
+slot's deficit into ``deficit_start`` in the state lane for this, and a debt there counts as 0. The
+deficit and its copy take 25 bits each, which bring the state lane to 185 bits, held in macros 128
+and 64 bits wide. The excess comes from one
 subtractor, and its compares with half the maximum (the live maximum shifted by 7 bits) and with
 ``deficit_start`` sit beside the existing compare, off the room loop.
 

@@ -425,3 +425,32 @@ The other three were gaps in the specification, which now settles them.
        at their number.
      - ``quiet_reject_flood`` (sr, co, small sizes, with accepted requests among them), the cfg
        unit test
+   * - A T-CONT of weight 5 with a maximum of 17 words and G = 16, whose share is its maximum,
+       ends a map's rounds with an allowance of 15.06 words and takes nothing. Its maximum caps
+       every later map, so the loss is never made up (3.36 quanta behind over 64 maps).
+     - high
+     - A candidate that fails the minimum-grant test is raised to the smallest record that passes
+       once the allowance reaches half of it, and the rest of the record is kept as a debt, so
+       deficits are signed. The T-CONT takes 16 words in such a map and loses one word, not 17.
+     - ``fairness_at_maximum`` (sr, co), ``fairness_rates_mixed`` 1, 2, 4 and 5 (sr, co)
+   * - 1,024 weight-1 T-CONTs with G = 64 and a fair level of about 32 words a frame: most are held,
+       the first fresh round steps down to 0 and the later rounds, sized over every open slot,
+       hand out only the share of T-CONTs already at G (88.2% of the room). With G = 600 and
+       shares of about 111 words, the first map grants the polls only.
+     - high
+     - The raise above makes the words granted grow with the quantum on average as if every slot
+       took its weighted quantum, which is what the sizing assumes. The last fresh round a pass
+       can run takes a quantum of at least G, so every slot still held gets its smallest record
+       in it and the room does not stay idle.
+     - ``surplus_held_level`` 1 to 3, ``surplus_held_first`` (sr, co), ``surplus_share_bound``
+       2, 9 and 14 (sr, co)
+   * - Overhead 359, 100 T-CONTs capped at 25 words, four unlimited ones behind them: with the
+       reserve held, grants on bursts already open took the room below the reserve, and the
+       unlimited T-CONTs were passed by with 370 words idle. With the four capped at 387 words,
+       one below the reserve, none counted as an absorber and the same room stayed idle.
+     - medium
+     - An absorber counts the extras of its next allocation with its remainder. While the reserve
+       is held, every grant that would leave less than it is cut down to leave it, unless the slot
+       can take the whole room, and such a grant ends the hold.
+     - ``surplus_absorb_open``, ``surplus_absorb_polled`` (fixed and drawn profiles),
+       ``surplus_absorb_none`` (sr, co), ``surplus_extras_room``, ``surplus_reserve``

@@ -77,16 +77,6 @@ in ``ARGS``.
    * - The surplus unit test measures but does not bound how soon a round starts
      - A sized round starts at most 29 cycles after the sweep before it in ``sp_size``. The
        specification gives no figure, so the test checks none beyond its watchdog.
-   * - Surplus fairness of T-CONTs held below the minimum grant (``surplus_aging``): 1.14 quanta
-       from the max-min fair share at worst, against one quantum
-     - A T-CONT of weight 6 with a share of 14.8 words a frame reaches 16 words only every second
-       frame, so it takes about 30 words at a time and is nearly a whole grant ahead of or behind
-       its share at either end of a 64-frame window (Alloc-ID 693, 964 surplus words against a
-       share of 945.7). One quantum is the larger of its weight times the largest round quantum
-       (15.2 words) and G (16), while a held T-CONT can be off by up to G plus its weight times
-       the quantum, less a word. The test stays in the
-       regression as ``known:``. An earlier rule for a later round's extras happened to give 0.61
-       quanta here but left 2.8% of the room idle in ``surplus_record 2``, so it was not kept.
    * - The sweep still gathers the extras of a later round, which the rules leave at 0 but for
        slots that a finishing round passes over
      - After a fresh round every slot without an allocation is held, and a held slot's deficit
@@ -100,76 +90,41 @@ in ``ARGS``.
        stops about one group, so the room left after the fourth stays idle. Every later map fills
        100%. The ``surplus_level`` line is ``known:``. ``surplus_cut`` prints that first map's
        figure without checking it and checks every later map.
-   * - A fair level below the minimum grant leaves up to 15% of the room idle
-       (``surplus_held_level``: 88.243% at worst in 120 maps, and 84.682% with the strobe 500 to
-       2,000 cycles after ``map_done``, against 99%)
-     - With 1,024 weight-1 T-CONTs, overhead 20 and G = 64, each T-CONT is owed about 32 words a
-       frame and is held most frames. The first fresh round steps down to 0 and the later rounds
-       are sized over W and n of every open slot, held ones included, so four rounds hand out only
-       the share of the T-CONTs already at G. The requirements ask for 99% under any overload,
-       while the specification states its fill bound only where every T-CONT that takes surplus
-       has a share of at least G, which this population breaks. Four sizings of the later rounds
-       were tried and none kept: leaving held slots out of W and n (100% here, but quanta of
-       thousands of words and one round spread over about 200 frames), held slots at half weight
-       (93.568%), a step from the round's own quantum like the first fresh round's (74.288%), and
-       the same step taken down over slots already at G only (99.373% here, but other populations
-       fell to 98.1% and fairness with mixed maxima to 3.25 quanta). The last with a word of
-       round-up for each slot left short filled every population 100% in trials, but it brought
-       the co build to 30,103 cells, over the limit, two fairness lines to 1.01 and 1.59 quanta,
-       and its reference model did not yet agree with it map by map. The lines are ``known:``.
    * - Maxima nested in five groups leave the first overloaded map at 88.944%
        (``surplus_nested_first``, against 99%)
      - From a level of 0 each fresh round stops one group, and the fifth group would need a
        fifth round, which the four-round budget of the requirements does not allow. The other 15
        maps measured start from the carried level and fill at least 99%. The line is ``known:``.
-   * - Burst extras large against the room for data leave 12.8% of it idle
-       (``surplus_extras_room``: 87.153%, against 99%)
-     - With overhead 359, 100 capped T-CONTs on ONUs of their own leave 370 words, too few for a
-       record of G on a new burst of 360 extra words, so the four unlimited T-CONTs are passed by
-       and the words stay idle. One burst's extras is below 1% of the frame but 12% of the 2,980
-       words that the target counts. The line is ``known:``.
-   * - Surplus fairness with weights 1 to 16 and 40% of the maxima between 4 and 40 words
-       (``fairness_near_grant`` with ``+mixed``): 1.00 quanta with seed 4, and 1.65 and 1.69
-       quanta with seeds 3 and 5 in the coverage run, against one quantum
-     - The worst T-CONT (Alloc-ID 562, weight 2, unlimited, a share of 7.7 words a frame) is held
-       below G and ends 16.0 words ahead of its share (507 surplus words against 491.0), as in
-       ``surplus_aging``. The test holds every T-CONT to one quantum, as the requirements do,
-       while the specification allows a T-CONT whose share is below G up to G plus its weight
-       times the largest round quantum, less a word. Seeds 2, 3 and 5 pass (0.97 to 0.99 quanta)
-       in the simulator of ``make test``. The coverage run's simulator draws other populations
-       from the same seeds, and with seeds 3 and 5 a weight-4 T-CONT capped at 15 words, below G,
-       ends 26.4 and 27.0 words from its share (1.65 and 1.69 quanta), so the rule for a slot at
-       its maximum does not hold every such population within one quantum. The lines of seeds 3
-       to 5 are ``known:``.
-   * - Surplus fairness with small fixed and assured rates, overheads of 20 to 60 words and the
-       strobe 300 to 1,500 cycles after ``map_done`` (``fairness_rates_mixed``): 1.05 to 3.88
-       quanta with seeds 1 to 5, against one quantum
-     - With seed 3, Alloc-ID 684 (weight 4, maximum 17, G = 16, share 16.0 words a frame) takes
-       its maximum in most maps and nothing in about one map in eight, when its allowance has
-       fallen just below G, and ends 62.1 words behind (964 surplus words against 1,026.1). With
-       seed 4, Alloc-ID 704 (weight 3, maximum 11, share 11.0) ends 33.0 words behind, beyond even
-       the specification's allowance for a share below G (24.6 words). The other seeds' worst
-       T-CONTs, most of them unlimited with a share close to G, are 16.8 to 21.0 words from their
-       share, 1.05 to 1.27 quanta. Their records come in steps of at least G, which the one
-       quantum of the target does not leave room for at either end of the 64 frames. The lines
-       are ``known:``.
-   * - Setup slack before placement is +107.0 ps for sr and +81.2 ps for co, and the co build
-       has 29,562 standard cells against the limit of 30,000 (``make synth``). Both figures move
-       by a few hundred picoseconds or cells with small changes elsewhere in the RTL
+   * - A T-CONT whose share is below G can end 64 frames slightly more than one quantum from its
+       share (``fairness_rates_mixed`` 3: 1.05 quanta, ``fairness_near_grant`` 3 with ``+mixed``:
+       1.00 quanta, against one quantum)
+     - Such a T-CONT takes its surplus in records of G, raised at half a record, so its deficit
+       moves between minus and plus half a record and at either end of a window it can be up to
+       one record, G, from its share. One quantum is G for it, and the drift of the level over 64
+       frames adds the rest: with seed 3 Alloc-ID 809 (weight 2, unlimited, share 8.0 words a
+       frame) ends 16.7 words behind (496 surplus words against 512.7), and with seed 3 of the
+       mixed population Alloc-ID 405 (weight 3) ends 16.0 words from its share. The other seeds
+       of both tests, ``fairness_at_maximum`` and ``surplus_aging`` end within 0.99 quanta. The
+       three lines (the first on both builds) are ``known:``.
+   * - At small size with G a quarter of the frame, T-CONTs wait up to 30 maps for surplus
+       (``aging_poll`` at small size: Alloc-IDs 0 to 5 get none in the 30 maps measured)
+     - With 40 backlogged T-CONTs, G = 1,000 and 4,000-word frames, T-CONTs raised at half a record
+       find too little room left for a record and their burst, are passed by and so drop out of
+       the next round's W. The later quanta then grow, the allowances with them, and each T-CONT
+       visited takes most of a frame, so one round takes about 30 frames. Before the raise the
+       longest wait was 15 maps. The specification gives no bound on the wait, and the line is
+       ``known:``. At full size G is below 2% of the frame and no test shows a wait of this kind.
+   * - Setup slack before placement is +53.1 ps for sr and +10.9 ps for co, and the co build
+       has 29,434 standard cells against the limit of 30,000 (``make synth``). Both figures move
+       by tens of picoseconds or a few hundred cells with small changes elsewhere in the RTL
      - Synthesis restructures the whole flattened netlist, so two changes that each meet both
        targets can miss one together. The allocator is synthesized at high effort and aims 7%
-       inside the period to keep both margins. Further cells could come from the two-entry join
-       queue and the sweep's offer and write-back registers, the largest register groups.
-   * - A pass holds the reserve for an absorber held below the minimum grant
-       (``surplus_reserve`` with ``+population=held``: 58.467% at worst, G = 600)
-     - The hold ends only at a grant to an absorber, so while the only absorber stays below G,
-       slots that would open a burst are passed by for the whole pass and the reserve stays idle.
-       The population lies outside the specification's fill bound (the absorber's share is below
-       G), and the line checks the model only. Ending the hold at any visit to an absorber lost
-       the mend itself: ``surplus_extras_room`` fell back to 87.153%, because there the first
-       visit of the unlimited T-CONT is often held.
+       inside the period to keep both margins. Both builds meet timing after layout with more
+       than 700 ps of setup slack, because the estimate before placement is pessimistic for the
+       paths through the state lanes. Further cells could come from the two-entry join queue and
+       the sweep's offer and write-back registers, the largest register groups.
    * - A finishing round that starts at the resume pointer can hold the reserve for an absorber
-       early in the ring (``surplus_reserve`` with ``+population=early``: 16 slots passed by in 8
+       early in the ring (``surplus_reserve`` with ``+population=early``: 12 slots passed by in 12
        of 24 passes)
      - The finishing round visits the slots from the pointer on before it reaches the absorber's
        visit of the next fresh round, so capped slots there are held back although the absorber
