@@ -45,10 +45,12 @@ issues.
   rounds (water filling) with quanta and deficits in 1/256 of a word. The first round steps from
   the level that the last pass reached, which the assured sweep evaluates for every T-CONT, so a
   steady overloaded population fills the frame in one round however its maxima are nested. The
-  minimum grant is tested on each T-CONT's record in the map, and a T-CONT below it is held in its
-  deficit across frames. A round that the room stops is cut to what fits and finished first in
-  the next frame, and while only a new burst could take the rest of a map, room is kept for a
-  T-CONT that can.
+  minimum grant is tested on each T-CONT's record in the map. A T-CONT below it is held in its
+  deficit across frames and takes a whole record once its allowance reaches half of it, keeping
+  the rest as a debt, and the last round lets every T-CONT still held take its record, so shares
+  below the minimum grant fill the frame too. A round that the room stops is cut to what fits and
+  finished first in the next frame, and while only a new burst could take the rest of a map,
+  every grant leaves room for a T-CONT that can.
 - One burst per ONU: burst overhead, PLOAMu words and DBRu words are charged once, StartTimes are
   packed back to back, and quiet windows (also across a frame edge) are carved out at the start of
   a frame.
@@ -92,9 +94,9 @@ well; `make synth` only reports its figures, which are read against the targets 
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 14,253 cycles (highest of 6 maps) | `make test VARIANT=sr TEST=worst_case` |
-| The same with 2N status records in every frame, and 3N hints in co, placed at the strobe, from cycle 8,000 or spread | within 30,000 cycles | sr 15,950 cycles, co 18,349 cycles (highest of 16 maps) | `make test VARIANT=sr TEST=traffic_worst`, `make test VARIANT=co TEST=traffic_worst` |
-| The longest pass the rules allow, a finishing round and four fresh rounds | within 30,000 cycles | 17,896 cycles (highest of 48 maps), 9 such passes, the one from slot 10 in 17,557 cycles | `make test VARIANT=sr TEST=worst_rounds` |
+| Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 14,239 cycles (highest of 6 maps) | `make test VARIANT=sr TEST=worst_case` |
+| The same with 2N status records in every frame, and 3N hints in co, placed at the strobe, from cycle 8,000 or spread | within 30,000 cycles | sr 15,858 cycles, co 18,349 cycles (highest of 16 maps) | `make test VARIANT=sr TEST=traffic_worst`, `make test VARIANT=co TEST=traffic_worst` |
+| The longest pass the rules allow, a finishing round and four fresh rounds | within 30,000 cycles | 16,545 cycles (highest of 48 maps), 7 such passes, the one from slot 2 in 15,873 cycles | `make test VARIANT=sr TEST=worst_rounds` |
 | Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 100.000% (lowest of 15 maps), first maps after 7 changes 100.000% | `make test VARIANT=sr TEST=overload_fill` |
 | The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 100.000% with both seeds (lowest of 24 maps), first maps 100.000% | `make test VARIANT=sr TEST=overload_mixed`, `make test VARIANT=sr TEST=overload_mixed SEED=2` |
 | The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps), first map 100.000% | `make test VARIANT=sr TEST=overload_nested` |
@@ -102,32 +104,37 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with maxima nested in five groups and every T-CONT polled from the first map | at least 99% | 88.944% in the first overloaded map, missed (known issues), the only one of 16 maps below 99% | `make test VARIANT=sr TEST=surplus_nested_first` |
 | The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 100.000% with both (first map and 24 maps after it) | `make test VARIANT=sr TEST=surplus_record`, `make test VARIANT=sr TEST=surplus_record SEED=2 ARGS=+weights=16` |
 | The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 100.000% (first map and 32 maps after it) | `make test VARIANT=sr TEST=surplus_bursts` |
-| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 88.243% (lowest of 120 maps, 6 below 99%), missed (known issues); first map 100.000%; with the strobe 500 to 2,000 cycles after `map_done`, 84.682% (5 of 108 maps below 99%) | `make test VARIANT=sr TEST=surplus_held_level`, `make test VARIANT=sr TEST=surplus_held_level SEED=2 ARGS=+short` |
-| The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited behind them | at least 99% | 100.000% (lowest of 24 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done` | `make test VARIANT=sr TEST=surplus_extras_room`, `make test VARIANT=sr TEST=surplus_extras_room SEED=2 ARGS=+short` |
-| The reserve kept for an absorber, populations at its edges (absorbers late or early in the ring, sharing an ONU, behind a probe), every map compared with the model | at least 99% where the fill bound applies | 99.546% at worst (late, overheads 200 to 359, G = 32), 100.000% late with overhead 359, early and with the absorber's ONU opened by a later T-CONT, 99.757% behind a probe; with G = 600 and the absorber held below it, outside the bound, 58.467% (known issues) | `make test VARIANT=sr TEST=surplus_reserve SEED=2 ARGS="+population=late +variant=1"`, the other `surplus_reserve` lines of `dv/regress.list` |
+| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 100.000% (lowest of 120 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done` (seeds 2 and 3) | `make test VARIANT=sr TEST=surplus_held_level`, `make test VARIANT=sr TEST=surplus_held_level SEED=2 ARGS=+short` |
+| The same with G = 600 and shares of about 111 words a frame (255 T-CONTs of weight 8 capped at 600, one unlimited) | at least 99% | 99.367% (lowest of 31 maps), first map 100.000%, both builds | `make test VARIANT=sr TEST=surplus_held_first`, `make test VARIANT=co TEST=surplus_held_first` |
+| The same with overheads of 257 to 340 words, G = 64, 110 T-CONTs capped at 70, four unlimited and four probed monitors | at least 99% | 99.824% at worst (seeds 2, 9 and 14, 24 maps each, both builds) | `make test VARIANT=sr TEST=surplus_share_bound SEED=14`, seeds 2 and 9 and the co lines likewise |
+| The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited behind them | at least 99% | 100.000% (lowest of 24 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done`, and over 64 maps (both builds) | `make test VARIANT=sr TEST=surplus_extras_room`, `make test VARIANT=sr TEST=surplus_extras_room SEED=2 ARGS=+short`, `make test VARIANT=sr TEST=surplus_absorb_open ARGS=+maps=64` |
+| The same with the capped T-CONTs on ONUs of random profiles (overheads 219 to 340, and drawn from 120 to 359 with G of 16 to 64 and maxima of 25 to 70), polled when passed by | at least 99% | 99.611% at worst (seed 20, both builds), 100.000% with seeds 41, 11, 23 and 35 | `make test VARIANT=sr TEST=surplus_absorb_polled SEED=20`, the other `surplus_absorb_polled` lines |
+| The same with the four late T-CONTs capped at 387 words, one below the reserve | no room idle that one of them could take | none of 17 overloaded maps, 100.000% (both builds) | `make test VARIANT=sr TEST=surplus_absorb_none` |
+| The reserve kept for an absorber, populations at its edges (absorbers late or early in the ring, sharing an ONU, behind a probe), every map compared with the model | at least 99% where the fill bound applies | 100.000% in every population, also with G = 600 and the absorber held below it | `make test VARIANT=sr TEST=surplus_reserve SEED=2 ARGS="+population=late +variant=1"`, the other `surplus_reserve` lines of `dv/regress.list` |
 | The same with weight 1, random Alloc-IDs, one T-CONT in five with a small fixed or assured rate | at least 99% | 100.000% with both seeds (first map and 39 maps after it) | `make test VARIANT=sr TEST=overload_steady SEED=5`, `make test VARIANT=sr TEST=overload_steady SEED=7` |
 | The same under random commits of weights, maxima and quiet windows | at least 99% | 100.000% (lowest of 48 maps), first maps after 48 changes 100.000% | `make test VARIANT=sr TEST=overload_churn` |
-| Idle words after a round ends in a cut, and fill, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras; at least 99% | 0 words after each of 22 cuts (18 at slot 1,023), 0 in any of 48 maps; 100.000% (lowest of 48 maps from the second), first map after reset 97.509% (listed in the known issues) | `make test VARIANT=sr TEST=surplus_cut` |
+| Idle words after a round ends in a cut, and fill, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras; at least 99% | 0 words after each of 17 cuts (9 at slot 1,023), 0 in any of 48 maps; 100.000% (lowest of 48 maps from the second), first map after reset 97.509% (listed in the known issues) | `make test VARIANT=sr TEST=surplus_cut` |
 | A slot whose record cannot fit (Alloc-ID 3, on a burst of 360 extra words) ahead of one that can (Alloc-ID 100, 50 new words a frame on an open burst) | no map leaves the minimum grant or more idle while a later T-CONT is owed words | none of 24 maps, at most 376 words idle; Alloc-ID 100 took its 50 words in 9 maps and 1,100 words in all, because a poll of Alloc-ID 3 opens its burst of 361 words and leaves 15 in the maps where it is made | `make test VARIANT=sr TEST=surplus_unfit` |
 | The same with a minimum grant of 55,917 words that no record of the unlimited Alloc-ID 3 can reach, ahead of 50 T-CONTs of maximum 50 | every T-CONT owed its maximum takes it | 0 of 1,200 T-CONT maps short, no map empty | `make test VARIANT=sr TEST=surplus_unfit_large` |
 | Fixed plus assured words of every backlogged T-CONT | in the second frame after its report | met, 0 of 7,680 T-CONT maps short | `make test VARIANT=sr TEST=guarantee_delay` |
-| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.03 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
-| The same with weights 1 to 16 and low maxima | within one quantum | 0.83 quanta (0.61 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
+| Surplus of each T-CONT over 64 overloaded frames, against its max-min fair share | within one quantum | 0.09 quanta at worst | `make test VARIANT=sr TEST=fairness64` |
+| The same with weights 1 to 16 and low maxima | within one quantum | 0.83 quanta (0.59 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
 | The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
-| The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.46 quanta (Alloc-ID 500: 994 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
-| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.97 to 0.99 quanta with seeds 2, 3 and 5; 1.00 with seed 4, a T-CONT held below the minimum grant, missed (known issues); the coverage run's simulator draws other populations from seeds 3 and 5, which end at 1.65 and 1.69 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
-| The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 1.05 to 3.88 quanta with seeds 1 to 5, missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 likewise |
+| The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.08 quanta (Alloc-ID 500: 988 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
+| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.79 to 1.00 quanta with seeds 2, 4 and 5; 1.00 with seed 3, a T-CONT whose share is below the minimum grant (16.0 words from it), missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
+| The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 0.79 to 0.84 quanta with seeds 1, 2, 4 and 5 (both builds); 1.05 with seed 3, a T-CONT whose share is below the minimum grant (16.7 words from it), missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 and the co lines likewise |
+| The same with one T-CONT in eight of weight 5 capped at 17 words, whose share is its maximum | within one quantum | 0.25 quanta at worst for those T-CONTs (1,084 surplus words against 1,088), 0.99 quanta for any T-CONT (seeds 1 to 4 and 8, both builds) | `make test VARIANT=sr TEST=fairness_at_maximum`, the other `fairness_at_maximum` lines |
 | The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1 (maximum 2,000), among 1,023 of weights 1 to 16, seven in eight of them capped at 1 to 20 words | within one quantum | 0.04 quanta (Alloc-ID 1023: 1,191 surplus words against a share of 1,191.7) | `make test VARIANT=sr TEST=fairness_weight_commit` |
-| The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 1.14 quanta, missed (known issues); reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
+| The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 0.87 quanta; reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
 | Fallback map from the latest legal deadline (35,000) | complete before the next strobe | done at cycle 37,059 | `make test VARIANT=sr TEST=fallback_latest` |
 | The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | done at cycle 37,059 in both builds, 3 of 3 maps | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
 | The same with `rec_ready` low until 10 cycles after the deadline and 2N status records one a cycle from it, and in co up to 3N hints beside them, deadlines 35,000, 34,000, 32,000 and 30,000 | complete before the next strobe | done 2,059 cycles after the deadline in every case, so cycle 37,059 from 35,000, 1,821 cycles before the strobe (with 1,818 hints in co) | `make test VARIANT=sr TEST=fallback_intake`, `make test VARIANT=co TEST=fallback_intake SEED=2 ARGS=+hints`, the other `fallback_intake` lines |
 | QUIET_REJECT under refused port requests every cycle beside malformed QUIET_REQ writes back to back, 1.5 rejections a cycle | every rejection counted | all 847 (sr) and all 778 (co) in 6 bursts, also with accepted requests among them and a clearing write in a cycle with two rejections | `make test VARIANT=sr TEST=quiet_reject_flood`, `make test VARIANT=co TEST=quiet_reject_flood SEED=2` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 28,311, co 29,562 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +107.0 ps, co +81.2 ps | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 37,505 of 37,505 and 0, co 40,329 of 40,329 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +801.5 and +59.2 ps, co +786.2 and +58.2 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,407.9 and +7.4 ps, co +1,421.6 and +10.2 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 28,132, co 29,434 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +53.1 ps, co +10.9 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 37,265 of 37,265 and 0, co 41,343 of 41,343 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +740.2 and +66.0 ps, co +828.7 and +53.7 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,385.4 and +8.1 ps, co +1,406.5 and +12.8 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.1% branches, 28 of 28 cover points | `make coverage` |
@@ -145,10 +152,10 @@ fair shares of their room, in quanta of the larger of its weight times the large
 and the minimum grant.
 
 The layout figures (`make pnr`, `make pnr PNR_BUILD=co`) are for the whole block at 50% core
-utilisation (sr 238.3 um square with 33 SRAM macros, co 282.9 um square with 49), after detailed
+utilisation (sr 238.0 um square with 33 SRAM macros, co 282.6 um square with 49), after detailed
 route, with the macros' single timing view at both corners. The cell counts after layout (sr
-34,654, co 36,802) include the buffers added by timing and hold repair. The co build's count after
-synthesis (`make synth`) lies 438 cells under the limit, and synthesis moves it by a few hundred
+34,340, co 37,743) include the buffers added by timing and hold repair. The co build's count after
+synthesis (`make synth`) lies 566 cells under the limit, and synthesis moves it by a few hundred
 cells with small changes elsewhere in the RTL. The allocator is synthesized at high effort and
 aims 7% inside the clock period (see [tools/](tools/README.rst)).
 
