@@ -759,7 +759,7 @@ module olv_sweep_charge
 
   // Absorbers after the assured sweep, and whether one has its burst open. A slot with no
   // allocation yet counts the extras that its first one costs. The hold ends at the first surplus
-  // grant after which the slot absorbs with its burst open.
+  // grant to a slot that can take the whole room.
   assign settled_bound = (ReserveW + 1)'(post_q.state.grant) + (ReserveW + 1)'(reserve) -
       (state_new.alloc ? '0 : (ReserveW + 1)'(post_q.extras));
   assign settled_absorber = post_q.eligible && surplus_eligible(
