@@ -906,8 +906,10 @@ Later rounds
 Every fresh round after the first has Q = floor(256 * (R - E + n) / W), with R - E + n taken as 0
 when E exceeds R + n, from the R, W, E and n that the round before it left. The last fresh round
 that a pass can run (fresh round ``max_rounds``, the fourth in the shipped builds) has at least
-Q = 256 * G when it is not the first, so that every open slot can take at least its smallest
-record in it, and the room does not stay idle while slots are held. That round
+Q = 256 * G when it is not the first and the round before it left R at G or more, so that every
+open slot can take at least its smallest record in it, and the room does not stay idle while
+slots are held. With less room than G only slots whose records already reach G could use it, and
+a larger quantum would only give allowance to slots that the room cannot serve. That round
 gathers W
 and n over the slots that are open for surplus after their visit, except a slot passed by for want
 of room in that visit (passed-over slots of a finishing round count with their state unchanged):

@@ -106,14 +106,6 @@ in ``ARGS``.
        mixed population Alloc-ID 405 (weight 3) ends 16.0 words from its share. The other seeds
        of both tests, ``fairness_at_maximum`` and ``surplus_aging`` end within 0.99 quanta. The
        three lines (the first on both builds) are ``known:``.
-   * - At small size with G a quarter of the frame, T-CONTs wait up to 30 maps for surplus
-       (``aging_poll`` at small size: Alloc-IDs 0 to 5 get none in the 30 maps measured)
-     - With 40 backlogged T-CONTs, G = 1,000 and 4,000-word frames, T-CONTs raised at half a record
-       find too little room left for a record and their burst, are passed by and so drop out of
-       the next round's W. The later quanta then grow, the allowances with them, and each T-CONT
-       visited takes most of a frame, so one round takes about 30 frames. Before the raise the
-       longest wait was 15 maps. The specification gives no bound on the wait, and the line is
-       ``known:``. At full size G is below 2% of the frame and no test shows a wait of this kind.
    * - Setup slack before placement is +53.1 ps for sr and +10.9 ps for co, and the co build
        has 29,434 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by tens of picoseconds or a few hundred cells with small changes elsewhere in the RTL

@@ -192,12 +192,12 @@ module olv_sp
     end
   end
 
-  // The last fresh round that the pass can run takes at least 256 * G. The first fresh round is
-  // sized by the steps alone, even where it is the last.
+  // The last fresh round that the pass can run takes at least 256 * G while G words are left. The
+  // first fresh round is sized by the steps alone, even where it is the last.
   assign last_fresh = !first_size_q && round_q == LastRound;
   assign quantum_floor = {min_grant, FracW'(0)};
-  assign load_quantum = (last_fresh && next_quantum_q[QuantumW-1:FracW] < min_grant) ?
-      quantum_floor : next_quantum_q;
+  assign load_quantum = (last_fresh && room >= min_grant &&
+      next_quantum_q[QuantumW-1:FracW] < min_grant) ? quantum_floor : next_quantum_q;
 
   // Round sequence. The quantum register keeps the quantum of the last round launched, which is
   // the unfinished round's whenever the unfinished flag is set, because a new quantum is loaded
@@ -601,7 +601,8 @@ module olv_sp
 
   // A later fresh round takes the quotient, or 256 * G in the last one when that is more
   longint later_floor;
-  assign later_floor = (32'(fresh_rounds) + 1 == Config.max_rounds) ? 256 * longint'(min_grant) : 0;
+  assign later_floor = (32'(fresh_rounds) + 1 == Config.max_rounds && later_room_q >= min_grant) ?
+      256 * longint'(min_grant) : 0;
 
   olv_sp_later_quantum_a :
   assert property (@(posedge clk) disable iff (!rst_n)

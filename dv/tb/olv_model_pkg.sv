@@ -1537,7 +1537,7 @@ package olv_model_pkg;
           end
 
           // The last fresh round lets every open slot take at least its smallest record
-          if (fresh_rounds == max_rounds && fresh)
+          if (fresh_rounds == max_rounds && fresh && room >= live_param.min_grant)
             quantum = max2(quantum, FractionScale * live_param.min_grant);
         end
         level = (round == 1) ? quantum : saturate_fraction(longint'(level) + quantum);

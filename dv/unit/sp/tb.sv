@@ -959,7 +959,7 @@ module tb;
           expect_quantum = later_quantum(
               outcome.room, outcome.extras, outcome.weight, outcome.count
           );
-        if (!finish_round && fresh_rounds == MaxRounds - 1) begin
+        if (!finish_round && fresh_rounds == MaxRounds - 1 && outcome.room >= min_grant) begin
           expect_quantum = last_round_quantum(expect_quantum, min_grant);
         end
         launch_quantum = expect_quantum;
