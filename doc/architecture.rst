@@ -288,9 +288,10 @@ copying them (the sums are listed under `Sums for the next round`_). In the firs
 the case and registers it, in the second it loads the divider, and a round starts 29 cycles after
 the sweep before it. A later round takes floor(256(R - E + n) / W), where n is the count of slots
 in W that the sums keep beside W. Its dividend can pass 24 bits, so the divider gets 25 and the
-quotient saturates on overflow. The last fresh round that a pass can run takes at least 256 G, a
-compare and a select on the quotient before it is launched, so that a slot held below half its
-record in the rounds before gets its record and the room does not stay idle.
+quotient saturates on overflow. The last fresh round that a pass can run takes at least 256 G
+while the room left is G or more, two compares and a select on the quotient before it is
+launched, so that a slot held below half its record in the rounds before gets its record and the
+room does not stay idle.
 
 The first fresh round of a pass is sized from the assured sweep's sums, and this happens before a
 finishing round runs, because the finishing round's sweep clears them. Its quantum then waits in a
