@@ -72,7 +72,7 @@ header for software is [sw/olv_dba_regs.h](sw/olv_dba_regs.h).
 | `make test VARIANT=co SEED=7 TEST=random` | one top-level test (kinds `sr`, `co`, `sr_small`, `co_small`) |
 | `make elab` | elaboration with the chip rules: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of both builds for ASAP7 at 311.04 MHz, macros as black boxes |
-| `make mutants` | the 44 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
+| `make mutants` | the 50 planted faults of `dv/mutants/table.tsv`, each on a copy, against its test or proof |
 | `make formal` | the proofs under `dv/formal/` |
 | `make coverage` | line and branch coverage of `rtl/` over the regression, with the simulator that counts it |
 | `make pnr` | layout of the sr build (`PNR_BUILD=co` for co) through detailed route, its checks, and the proof that the routed netlist equals the RTL |
@@ -138,7 +138,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.1% branches, 28 of 28 cover points | `make coverage` |
-| Planted faults | each killed or proved equivalent | 44 rows: 35 killed, 8 proved equivalent, 1 waived (M64, a faulty copy that lint refuses, see the known issues) | `make mutants` |
+| Planted faults | each killed or proved equivalent | 50 rows: 41 killed, 8 proved equivalent, 1 waived (M64, a faulty copy that lint refuses, see the known issues) | `make mutants` |
 
 The first row runs a commit sweep and every surplus round that the population needs. The third
 uses weight 1, no guarantee and a minimum grant of 110 words, about four times the surplus of one
