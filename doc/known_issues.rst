@@ -106,8 +106,8 @@ in ``ARGS``.
        mixed population Alloc-ID 405 (weight 3) ends 16.0 words from its share. The other seeds
        of both tests, ``fairness_at_maximum`` and ``surplus_aging`` end within 0.99 quanta. The
        three lines (the first on both builds) are ``known:``.
-   * - Setup slack before placement is +53.1 ps for sr and +10.9 ps for co, and the co build
-       has 29,434 standard cells against the limit of 30,000 (``make synth``). Both figures move
+   * - Setup slack before placement is +37.0 ps for sr and +91.8 ps for co, and the co build
+       has 29,677 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by tens of picoseconds or a few hundred cells with small changes elsewhere in the RTL
      - Synthesis restructures the whole flattened netlist, so two changes that each meet both
        targets can miss one together. The allocator is synthesized at high effort and aims 7%

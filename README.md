@@ -130,11 +130,11 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with 2N status records after the deadline, and in co the 1,807 hints that still fit | complete before the next strobe | done at cycle 37,059 in both builds, 3 of 3 maps | `make test VARIANT=sr TEST=traffic_fallback`, `make test VARIANT=co TEST=traffic_fallback` |
 | The same with `rec_ready` low until 10 cycles after the deadline and 2N status records one a cycle from it, and in co up to 3N hints beside them, deadlines 35,000, 34,000, 32,000 and 30,000 | complete before the next strobe | done 2,059 cycles after the deadline in every case, so cycle 37,059 from 35,000, 1,821 cycles before the strobe (with 1,818 hints in co) | `make test VARIANT=sr TEST=fallback_intake`, `make test VARIANT=co TEST=fallback_intake SEED=2 ARGS=+hints`, the other `fallback_intake` lines |
 | QUIET_REJECT under refused port requests every cycle beside malformed QUIET_REQ writes back to back, 1.5 rejections a cycle | every rejection counted | all 847 (sr) and all 778 (co) in 6 bursts, also with accepted requests among them and a clearing write in a cycle with two rejections | `make test VARIANT=sr TEST=quiet_reject_flood`, `make test VARIANT=co TEST=quiet_reject_flood SEED=2` |
-| Standard cells, SRAM macros excluded | under 30,000 | sr 28,132, co 29,434 | `make synth` |
-| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +53.1 ps, co +10.9 ps | `make synth` |
-| Nets routed and router DRC violations | every net, none | sr 37,265 of 37,265 and 0, co 41,343 of 41,343 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, slow corner | not negative | sr +740.2 and +66.0 ps, co +828.7 and +53.7 ps | `make pnr`, `make pnr PNR_BUILD=co` |
-| Worst setup and hold slack after routing, fast corner | not negative | sr +1,385.4 and +8.1 ps, co +1,406.5 and +12.8 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Standard cells, SRAM macros excluded | under 30,000 | sr 28,156, co 29,677 | `make synth` |
+| Worst setup slack at 311.04 MHz, ASAP7 slow corner, before placement | not negative | sr +37.0 ps, co +91.8 ps | `make synth` |
+| Nets routed and router DRC violations | every net, none | sr 36,965 of 36,965 and 0, co 40,842 of 40,842 and 0 | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, slow corner | not negative | sr +748.0 and +52.5 ps, co +869.2 and +60.8 ps | `make pnr`, `make pnr PNR_BUILD=co` |
+| Worst setup and hold slack after routing, fast corner | not negative | sr +1,454.8 and +8.8 ps, co +1,447.8 and +10.9 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
 | Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.1% branches, 28 of 28 cover points | `make coverage` |
@@ -152,10 +152,10 @@ fair shares of their room, in quanta of the larger of its weight times the large
 and the minimum grant.
 
 The layout figures (`make pnr`, `make pnr PNR_BUILD=co`) are for the whole block at 50% core
-utilisation (sr 238.0 um square with 33 SRAM macros, co 282.6 um square with 49), after detailed
+utilisation (sr 238.0 um square with 33 SRAM macros, co 282.7 um square with 49), after detailed
 route, with the macros' single timing view at both corners. The cell counts after layout (sr
-34,340, co 37,743) include the buffers added by timing and hold repair. The co build's count after
-synthesis (`make synth`) lies 566 cells under the limit, and synthesis moves it by a few hundred
+34,040, co 37,246) include the buffers added by timing and hold repair. The co build's count after
+synthesis (`make synth`) lies 323 cells under the limit, and synthesis moves it by a few hundred
 cells with small changes elsewhere in the RTL. The allocator is synthesized at high effort and
 aims 7% inside the clock period (see [tools/](tools/README.rst)).
 
