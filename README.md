@@ -96,7 +96,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 |---|---|---|---|
 | Map complete after the strobe, 1,024 backlogged T-CONTs on 256 ONUs, a commit pending, intake at its densest | within 30,000 cycles | 14,239 cycles (highest of 6 maps) | `make test VARIANT=sr TEST=worst_case` |
 | The same with 2N status records in every frame, and 3N hints in co, placed at the strobe, from cycle 8,000 or spread | within 30,000 cycles | sr 15,858 cycles, co 18,349 cycles (highest of 16 maps) | `make test VARIANT=sr TEST=traffic_worst`, `make test VARIANT=co TEST=traffic_worst` |
-| The longest pass the rules allow, a finishing round and four fresh rounds | within 30,000 cycles | 16,545 cycles (highest of 48 maps), 7 such passes, the one from slot 2 in 15,873 cycles | `make test VARIANT=sr TEST=worst_rounds` |
+| The longest pass the rules allow, a finishing round and four fresh rounds | within 30,000 cycles | 18,122 cycles (highest of 48 maps), 9 such passes, the one from slot 4 in 16,127 cycles | `make test VARIANT=sr TEST=worst_rounds` |
 | Words granted under overload, of those not spent on overhead or quiet windows | at least 99% | 100.000% (lowest of 15 maps), first maps after 7 changes 100.000% | `make test VARIANT=sr TEST=overload_fill` |
 | The same with weights 1 to 16 and more than half of the weight capped at low maxima, the specification's worked example among the maps | at least 99% | 100.000% with both seeds (lowest of 24 maps), first maps 100.000% | `make test VARIANT=sr TEST=overload_mixed`, `make test VARIANT=sr TEST=overload_mixed SEED=2` |
 | The same under maxima nested in four groups | at least 99% | 100.000% (lowest of 15 maps), first map 100.000% | `make test VARIANT=sr TEST=overload_nested` |
@@ -104,13 +104,13 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with maxima nested in five groups and every T-CONT polled from the first map | at least 99% | 88.944% in the first overloaded map, missed (known issues), the only one of 16 maps below 99% | `make test VARIANT=sr TEST=surplus_nested_first` |
 | The same with T-CONTs held below the minimum grant in their first map, weights 1 and 1 to 16 | at least 99% | 100.000% with both (first map and 24 maps after it) | `make test VARIANT=sr TEST=surplus_record`, `make test VARIANT=sr TEST=surplus_record SEED=2 ARGS=+weights=16` |
 | The same with 64 ONUs whose T-CONTs all stay below the minimum grant | at least 99% | 100.000% (first map and 32 maps after it) | `make test VARIANT=sr TEST=surplus_bursts` |
-| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 100.000% (lowest of 120 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done` (seeds 2 and 3) | `make test VARIANT=sr TEST=surplus_held_level`, `make test VARIANT=sr TEST=surplus_held_level SEED=2 ARGS=+short` |
+| The same with a minimum grant of 64 above the fair level of about 32 words, 1,024 T-CONTs of weight 1 | at least 99% | 99.826% (lowest of 120 maps), first map 100.000%; with the strobe 500 to 2,000 cycles after `map_done` (seeds 2 and 3), 99.925% | `make test VARIANT=sr TEST=surplus_held_level`, `make test VARIANT=sr TEST=surplus_held_level SEED=2 ARGS=+short` |
 | The same with G = 600 and shares of about 111 words a frame (255 T-CONTs of weight 8 capped at 600, one unlimited) | at least 99% | 99.367% (lowest of 31 maps), first map 100.000%, both builds | `make test VARIANT=sr TEST=surplus_held_first`, `make test VARIANT=co TEST=surplus_held_first` |
-| The same with overheads of 257 to 340 words, G = 64, 110 T-CONTs capped at 70, four unlimited and four probed monitors | at least 99% | 99.824% at worst (seeds 2, 9 and 14, 24 maps each, both builds) | `make test VARIANT=sr TEST=surplus_share_bound SEED=14`, seeds 2 and 9 and the co lines likewise |
+| The same with overheads of 257 to 340 words, G = 64, 110 T-CONTs capped at 70, four unlimited and four probed monitors | at least 99% | 99.214% at worst (seed 9), 99.565% and 99.729% with seeds 2 and 14 (24 maps each, both builds) | `make test VARIANT=sr TEST=surplus_share_bound SEED=9`, seeds 2 and 9 and the co lines likewise |
 | The same with 104 T-CONTs on ONUs of their own with overhead 359, 100 of them capped at 25 or 35 words and 4 unlimited behind them | at least 99% | 100.000% (lowest of 24 maps, first map included), also with the strobe 500 to 2,000 cycles after `map_done`, and over 64 maps (both builds) | `make test VARIANT=sr TEST=surplus_extras_room`, `make test VARIANT=sr TEST=surplus_extras_room SEED=2 ARGS=+short`, `make test VARIANT=sr TEST=surplus_absorb_open ARGS=+maps=64` |
-| The same with the capped T-CONTs on ONUs of random profiles (overheads 219 to 340, and drawn from 120 to 359 with G of 16 to 64 and maxima of 25 to 70), polled when passed by | at least 99% | 99.611% at worst (seed 20, both builds), 100.000% with seeds 41, 11, 23 and 35 | `make test VARIANT=sr TEST=surplus_absorb_polled SEED=20`, the other `surplus_absorb_polled` lines |
+| The same with the capped T-CONTs on ONUs of random profiles (overheads 219 to 340, and drawn from 120 to 359 with G of 16 to 64 and maxima of 25 to 70), polled when passed by | at least 99% | 99.748% at worst (drawn, seed 23, both builds), 99.855% with seed 20 (both builds), 100.000% with seed 41, 99.852% and 99.848% drawn with seeds 11 and 35 | `make test VARIANT=sr TEST=surplus_absorb_polled SEED=23 ARGS=+draw`, the other `surplus_absorb_polled` lines |
 | The same with the four late T-CONTs capped at 387 words, one below the reserve | no room idle that one of them could take | none of 17 overloaded maps, 100.000% (both builds) | `make test VARIANT=sr TEST=surplus_absorb_none` |
-| The reserve kept for an absorber, populations at its edges (absorbers late or early in the ring, sharing an ONU, behind a probe), every map compared with the model | at least 99% where the fill bound applies | 100.000% in every population, also with G = 600 and the absorber held below it | `make test VARIANT=sr TEST=surplus_reserve SEED=2 ARGS="+population=late +variant=1"`, the other `surplus_reserve` lines of `dv/regress.list` |
+| The reserve kept for an absorber, populations at its edges (absorbers late or early in the ring, sharing an ONU, behind a probe), every map compared with the model | at least 99% where the fill bound applies | 99.389% at worst (late, overheads 200 to 359, G = 32), 99.757% behind a probe, 99.841% to 100.000% in the others, 100.000% with G = 600 and the absorber held below it | `make test VARIANT=sr TEST=surplus_reserve SEED=2 ARGS="+population=late +variant=1"`, the other `surplus_reserve` lines of `dv/regress.list` |
 | The same with weight 1, random Alloc-IDs, one T-CONT in five with a small fixed or assured rate | at least 99% | 100.000% with both seeds (first map and 39 maps after it) | `make test VARIANT=sr TEST=overload_steady SEED=5`, `make test VARIANT=sr TEST=overload_steady SEED=7` |
 | The same under random commits of weights, maxima and quiet windows | at least 99% | 100.000% (lowest of 48 maps), first maps after 48 changes 100.000% | `make test VARIANT=sr TEST=overload_churn` |
 | Idle words after a round ends in a cut, and fill, maxima nested in six groups under quiet windows | less than the minimum grant plus one burst's extras; at least 99% | 0 words after each of 17 cuts (9 at slot 1,023), 0 in any of 48 maps; 100.000% (lowest of 48 maps from the second), first map after reset 97.509% (listed in the known issues) | `make test VARIANT=sr TEST=surplus_cut` |
@@ -121,8 +121,8 @@ well; `make synth` only reports its figures, which are read against the targets 
 | The same with weights 1 to 16 and low maxima | within one quantum | 0.83 quanta (0.59 at small size) | `make test VARIANT=sr TEST=fairness_mixed`, `make test VARIANT=sr_small TEST=fairness_mixed` |
 | The same with weight 1, maxima of 4 to 256 words nested in six groups and 16 unlimited | within one quantum | 0.00 quanta | `make test VARIANT=sr TEST=surplus_level` |
 | The same with one T-CONT whose share lies just below its maximum (weight 4, maximum 17, about 15.4 words a frame) among 1,023 of weight 7 | within one quantum | 0.08 quanta (Alloc-ID 500: 988 surplus words against a share of 986.7) | `make test VARIANT=sr TEST=fairness_near_grant` |
-| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.79 to 1.00 quanta with seeds 2, 4 and 5; 1.00 with seed 3, a T-CONT whose share is below the minimum grant (16.0 words from it), missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
-| The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 0.79 to 0.84 quanta with seeds 1, 2, 4 and 5 (both builds); 1.05 with seed 3, a T-CONT whose share is below the minimum grant (16.7 words from it), missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 and the co lines likewise |
+| The same with weights 1 to 16 and 40% of the maxima between 4 and 40 words | within one quantum | 0.79 to 1.00 quanta with seeds 2, 4 and 5; 1.00 with seed 3 (Alloc-ID 405, whose share is below the minimum grant, 16.0 words from it), missed (known issues) | `make test VARIANT=sr TEST=fairness_near_grant SEED=2 ARGS=+mixed`, seeds 3 to 5 likewise |
+| The same with small fixed and assured rates, overheads of 20 to 60 words and the strobe 300 to 1,500 cycles after `map_done` | within one quantum | 0.79 to 0.84 quanta with seeds 1, 2, 4 and 5 (both builds); 1.05 with seed 3 (Alloc-ID 809, whose share is below the minimum grant, 16.7 words from it), missed (known issues); the coverage run's simulator draws another population from seed 5, which ends at 1.02 quanta, missed (known issues) | `make test VARIANT=sr TEST=fairness_rates_mixed SEED=3`, seeds 1, 2, 4 and 5 and the co lines likewise |
 | The same with one T-CONT in eight of weight 5 capped at 17 words, whose share is its maximum | within one quantum | 0.25 quanta at worst for those T-CONTs (1,084 surplus words against 1,088), 0.99 quanta for any T-CONT (seeds 1 to 4 and 8, both builds) | `make test VARIANT=sr TEST=fairness_at_maximum`, the other `fairness_at_maximum` lines |
 | The same over the 64 maps after a commit that lowers a capped T-CONT's weight from 255 to 1 (maximum 2,000), among 1,023 of weights 1 to 16, seven in eight of them capped at 1 to 20 words | within one quantum | 0.04 quanta (Alloc-ID 1023: 1,191 surplus words against a share of 1,191.7) | `make test VARIANT=sr TEST=fairness_weight_commit` |
 | The same with low-weight T-CONTs held below the minimum grant under a long poll interval | within one quantum | 0.87 quanta; reports never older than 3 frames | `make test VARIANT=sr TEST=surplus_aging` |
