@@ -97,15 +97,18 @@ in ``ARGS``.
        maps measured start from the carried level and fill at least 99%. The line is ``known:``.
    * - A T-CONT whose share is below G can end 64 frames slightly more than one quantum from its
        share (``fairness_rates_mixed`` 3: 1.05 quanta, ``fairness_near_grant`` 3 with ``+mixed``:
-       1.00 quanta, against one quantum)
+       1.00 quanta, ``fairness_rates_mixed`` 5 under the coverage run's simulator: 1.02 quanta,
+       against one quantum)
      - Such a T-CONT takes its surplus in records of G, raised at half a record, so its deficit
        moves between minus and plus half a record and at either end of a window it can be up to
        one record, G, from its share. One quantum is G for it, and the drift of the level over 64
        frames adds the rest: with seed 3 Alloc-ID 809 (weight 2, unlimited, share 8.0 words a
        frame) ends 16.7 words behind (496 surplus words against 512.7), and with seed 3 of the
-       mixed population Alloc-ID 405 (weight 3) ends 16.0 words from its share. The other seeds
-       of both tests, ``fairness_at_maximum`` and ``surplus_aging`` end within 0.99 quanta. The
-       three lines (the first on both builds) are ``known:``.
+       mixed population Alloc-ID 405 (weight 3) ends 16.0 words from its share. The coverage
+       run's simulator draws another population from seed 5 of the first test, in which Alloc-ID
+       825 (weight 2, share 8.3 words a frame) ends 16.3 words behind. The other seeds of both
+       tests, ``fairness_at_maximum`` and ``surplus_aging`` end within 0.99 quanta. These lines
+       are ``known:``.
    * - Setup slack before placement is +37.0 ps for sr and +91.8 ps for co, and the co build
        has 29,677 standard cells against the limit of 30,000 (``make synth``). Both figures move
        by tens of picoseconds or a few hundred cells with small changes elsewhere in the RTL
