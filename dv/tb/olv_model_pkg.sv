@@ -1291,15 +1291,18 @@ package olv_model_pkg;
       return live_param.min_grant + overhead + PloamOverheadWords + 1;
     endfunction
 
-    // An open slot that can take a room of the reserve whole: its remaining demand and maximum,
-    // each with what its next allocation costs beyond its data words, both reach the reserve
-    function bit absorber(int slot);
+    // Whether a slot can take a room of the given words whole: its remaining demand and maximum,
+    // each with what its next allocation costs beyond its data words, both reach it
+    function bit takes_room(int slot, int words);
       int granted = slot_state[slot].grant;
       int extras = extras_of(slot);
-      return open_for_surplus(
-          slot
-      ) && slot_state[slot].demand - granted + extras >= reserve_words &&
-          live_tcont[slot].max_words - granted + extras >= reserve_words;
+      return slot_state[slot].demand - granted + extras >= words &&
+          live_tcont[slot].max_words - granted + extras >= words;
+    endfunction
+
+    // An open slot that can take a room of the reserve whole
+    function bit absorber(int slot);
+      return open_for_surplus(slot) && takes_room(slot, reserve_words);
     endfunction
 
     // The pass holds the reserve when the assured sweep leaves an absorber with its burst closed
@@ -1310,20 +1313,12 @@ package olv_model_pkg;
       else closed = 1;
     endfunction
 
-    // A slot whose remaining demand and maximum, each with its extras, reach the room left
-    function bit takes_whole_room(int slot);
-      int granted = slot_state[slot].grant;
-      int extras = extras_of(slot);
-      return slot_state[slot].demand - granted + extras >= room &&
-          live_tcont[slot].max_words - granted + extras >= room;
-    endfunction
-
     // While the pass holds the reserve and R can cover it, a grant or probe must leave the reserve
     // unless it goes to a slot that can take the whole room
     function bit spends_reserve(int slot, int words, int extras);
       if (!reserve_hold || room < reserve_words) return 0;
       if (room - words - extras >= reserve_words) return 0;
-      return !takes_whole_room(slot);
+      return !takes_room(slot, room);
     endfunction
 
     // Surplus rounds
@@ -1615,7 +1610,7 @@ package olv_model_pkg;
         int extras = extras_of(slot);
         bit fits = (candidate + extras <= room);
         int words = fits ? candidate : room - extras;
-        bit whole_room = takes_whole_room(slot);
+        bit whole_room = takes_room(slot, room);
 
         // Held below the minimum grant, across frames too
         if (!passes_min_grant(slot, candidate)) begin
