@@ -372,4 +372,39 @@ package olv_pkg;
     return (value > 32'((1 << WordW) - 1)) ? '1 : value[WordW-1:0];
   endfunction
 
+  // Minimum-grant test of an allowance on a T-CONT's record, shared by the visit and the sums
+  typedef struct packed {
+    logic [WordW-1:0] least;
+    logic             least_whole;
+    logic             take_all;
+    logic             reach_least;
+    logic             half_least;
+  } record_test_t;
+
+  // The smallest record that passes is the lesser of the need (G less the words so far) and the
+  // remainder, or a word when nothing is needed. A candidate reaches it when the whole words of the
+  // allowance do, and is raised to it when the allowance reaches half of it. The compares against
+  // the smallest record are split into compares against the need and the remainder, so that they
+  // run beside its select. An allowance above the word range takes the whole remainder, and a
+  // negative one reaches nothing.
+  function automatic record_test_t record_test(input logic negative, input logic over,
+                                               input logic [WordW-1:0] whole_words,
+                                               input logic [WordW:0] half_words,
+                                               input logic [WordW-1:0] need,
+                                               input logic [WordW-1:0] rem_least);
+    record_test_t test;
+    logic need_zero;
+    logic need_below;
+    need_zero = need == '0;
+    need_below = need < rem_least;
+    test.least = need_zero ? WordW'(1) : need_below ? need : rem_least;
+    test.least_whole = need_zero ? (rem_least == WordW'(1)) : !need_below;
+    test.take_all = !negative && (over || whole_words >= rem_least);
+    test.reach_least = test.take_all || !negative &&
+        (need_zero ? (whole_words != '0) : (whole_words >= need));
+    test.half_least = test.take_all || !negative && (need_zero ? (half_words != '0) :
+        (half_words >= (WordW + 1)'(need) || half_words >= (WordW + 1)'(rem_least)));
+    return test;
+  endfunction
+
 endpackage

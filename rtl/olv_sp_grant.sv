@@ -43,49 +43,43 @@ module olv_sp_grant
 
   localparam int unsigned FracShift = FracW;
 
-  logic                negative;
-  logic                need_zero;
-  logic                need_below;
-  logic [   WordW-1:0] least;
-  logic                least_whole;
-  logic [   WordW-1:0] whole_words;
-  logic [     WordW:0] half_words;
-  logic                take_all;
-  logic                reach_least;
-  logic                half_least;
-  logic                raise;
-  logic [   WordW-1:0] cut_words;
-  logic [   WordW-1:0] taken;
-  logic [DeficitW-1:0] left;
-  logic [DeficitW-1:0] start;
-  logic [DeficitW-1:0] half_max;
-  logic [  DeficitW:0] excess;
-  logic [DeficitW-1:0] max_cap;
-  logic [DeficitW-1:0] whole_cap;
-  logic [DeficitW-1:0] whole_left;
-  logic [DeficitW-1:0] kept;
-
-  // Smallest record that passes: the lesser of the need and the remainder, or a word when nothing
-  // is needed
-  assign need_zero = offer.need == '0;
-  assign need_below = offer.need < offer.rem_least;
-  assign least = need_zero ? WordW'(1) : need_below ? offer.need : offer.rem_least;
-  assign least_whole = need_zero ? (offer.rem_least == WordW'(1)) : !need_below;
+  logic                        negative;
+  record_test_t                record_tested;
+  logic         [   WordW-1:0] least;
+  logic                        least_whole;
+  logic         [   WordW-1:0] whole_words;
+  logic         [     WordW:0] half_words;
+  logic                        take_all;
+  logic                        reach_least;
+  logic                        half_least;
+  logic                        raise;
+  logic         [   WordW-1:0] cut_words;
+  logic         [   WordW-1:0] taken;
+  logic         [DeficitW-1:0] left;
+  logic         [DeficitW-1:0] start;
+  logic         [DeficitW-1:0] half_max;
+  logic         [  DeficitW:0] excess;
+  logic         [DeficitW-1:0] max_cap;
+  logic         [DeficitW-1:0] whole_cap;
+  logic         [DeficitW-1:0] whole_left;
+  logic         [DeficitW-1:0] kept;
 
   // Candidate and minimum-grant test; a candidate equal to the lesser remainder takes the whole
   // remaining demand or maximum. A candidate passes exactly when it reaches the smallest record,
-  // and after the raise exactly when the allowance reaches half of it. The compares against the
-  // smallest record are split into compares against the need and the remainder, so that all of
-  // them run beside its select and the want is one select behind them. A held slot wants its
-  // smallest record, which it is not granted.
+  // and after the raise exactly when the allowance reaches half of it. The want is one select
+  // behind the compares. A held slot wants its smallest record, which it is not granted. The
+  // allowance saturates within the word range, so it is never over it.
   assign negative = offer.allowance[DeficitW-1];
   assign whole_words = offer.allowance[DeficitW-2:FracShift];
   assign half_words = offer.allowance[DeficitW-2:FracShift-1];
-  assign take_all = !negative && whole_words >= offer.rem_least;
-  assign reach_least = take_all || !negative &&
-      (need_zero ? (whole_words != '0) : (whole_words >= offer.need));
-  assign half_least = take_all || !negative && (need_zero ? (half_words != '0) :
-      (half_words >= (WordW + 1)'(offer.need) || half_words >= (WordW + 1)'(offer.rem_least)));
+  assign record_tested = record_test(
+      negative, 1'b0, whole_words, half_words, offer.need, offer.rem_least
+  );
+  assign least = record_tested.least;
+  assign least_whole = record_tested.least_whole;
+  assign take_all = record_tested.take_all;
+  assign reach_least = record_tested.reach_least;
+  assign half_least = record_tested.half_least;
   assign raise = half_least && !reach_least;
 
   always_comb begin

@@ -105,7 +105,7 @@ module olv_sweep_sums
   logic         [       WordW-1:0] rem_max;
   logic         [       WordW-1:0] rem_least;
   logic         [       WordW-1:0] need;
-  logic                            need_below;
+  record_test_t                    record_tested;
   logic         [       WordW-1:0] least;
   logic                            least_whole;
   logic                            take_all;
@@ -153,19 +153,15 @@ module olv_sweep_sums
   assign rem_least = (rem_demand < rem_max) ? rem_demand : rem_max;
   assign need = (min_grant > visit_state.grant) ? min_grant - visit_state.grant : '0;
 
-  // A candidate passes when it reaches the smallest record, and is raised to that record when the
-  // allowance reaches half of it. The smallest record is the lesser of the need and the remainder,
-  // or a word when nothing is needed, so the compares against it are split into compares against
-  // both, which run beside the remainder's own select. An allowance above the word range takes
-  // the whole remainder.
-  assign need_below = need < rem_least;
-  assign least = (need == '0) ? WordW'(1) : need_below ? need : rem_least;
-  assign least_whole = (need == '0) ? (rem_least == WordW'(1)) : !need_below;
-  assign take_all = !allow_negative && (allow_over || whole_words >= rem_least);
-  assign reach_least = take_all || !allow_negative &&
-      ((need == '0) ? (whole_words != '0) : (whole_words >= need));
-  assign half_least = take_all || !allow_negative && ((need == '0) ? (half_words != '0) :
-      (half_words >= (WordW + 1)'(need) || half_words >= (WordW + 1)'(rem_least)));
+  // The same minimum-grant test and raise as a visit makes
+  assign record_tested = record_test(
+      allow_negative, allow_over, whole_words, half_words, need, rem_least
+  );
+  assign least = record_tested.least;
+  assign least_whole = record_tested.least_whole;
+  assign take_all = record_tested.take_all;
+  assign reach_least = record_tested.reach_least;
+  assign half_least = record_tested.half_least;
   assign raise = half_least && !reach_least;
 
   // Flags of the ONU before this slot: the word as read, or a write that the read missed
