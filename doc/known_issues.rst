@@ -45,7 +45,7 @@ in ``ARGS``.
        window whose frames have passed at once, so the two could differ after a skip.
    * - ``make coverage`` takes about 13 minutes in CI
      - Most of it is compiling the testbench, whose test sequences become very large functions.
-       In the whole CI run (``.ci/run``, 1,511 s) it took 818 s, beside the receiver's chain and
+       In the whole CI run (``.ci/run``, 1,488 s) it took 864 s, beside the receiver's chain and
        both blocks' proofs.
    * - Overload fill at small size with quiet windows is checked where the specification states
        no bound

@@ -137,7 +137,7 @@ well; `make synth` only reports its figures, which are read against the targets 
 | Worst setup and hold slack after routing, fast corner | not negative | sr +1,454.8 and +8.8 ps, co +1,447.8 and +10.9 ps | `make pnr`, `make pnr PNR_BUILD=co` |
 | Routed and synthesized netlists equal to the RTL | proved | both builds proved (without the check of clock and reset pulses, see the known issues) | `make pnr`, `make pnr PNR_BUILD=co`, `make equiv` |
 | Synthesized netlist in the simulator | one test passes, control outputs known after reset from X | single_tcont passes (12 maps as the model), 40,243 cycles without an unknown control output | `make gate` |
-| Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.2% branches, 28 of 28 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.7% lines, 99.1% branches, 28 of 28 cover points | `make coverage` |
 | Planted faults | each killed or proved equivalent | 50 rows: 41 killed, 8 proved equivalent, 1 waived (M64, a faulty copy that lint refuses, see the known issues) | `make mutants` |
 
 The first row runs a commit sweep and every surplus round that the population needs. The third
